@@ -1,0 +1,73 @@
+"""Verilator build and cocotb run shared by every testbench."""
+
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[1]
+BUILD = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve()
+
+SIM_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-CFLAGS",
+    "-O1",
+    "--output-split",
+    "20000",
+]
+
+
+def read_filelist(name):
+    """Sources of rtl/<name>.f, with nested -f lists expanded."""
+    out = []
+    for line in (ROOT / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            out += read_filelist(Path(line[3:].strip()).name)
+        elif not line.startswith("+"):
+            out.append(ROOT / line)
+    return out
+
+
+def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
+        extra_sources=(), seed=1, testcase=None, plusargs=()):
+    """Build once per build_name, run test_module, fail on any failed test."""
+    sources = []
+    for f in filelists:
+        sources += read_filelist(f)
+    sources += [Path(s) for s in extra_sources]
+    sources = list(dict.fromkeys(sources))
+    build_dir = BUILD / build_name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=[ROOT / "rtl" / "include"],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=SIM_ARGS + ["-j", str(min(4, os.cpu_count() or 2))],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
+        results_xml=str(build_dir / f"results_{test_module}.xml"),
+    )
+    total, failed = get_results(Path(results))
+    assert total > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
