@@ -1,0 +1,1 @@
+-f rtl/lgs_common.f
