@@ -71,3 +71,9 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     total, failed = get_results(Path(results))
     assert total > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
+
+
+if __name__ == "__main__":
+    import sys
+
+    print("\n".join(str(p) for p in dict.fromkeys(s for f in sys.argv[1:] for s in read_filelist(f))))

@@ -1,0 +1,52 @@
+# Langouste-MAP build targets
+
+PYTHON    ?= python3
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+TOP_FILES = $(shell $(PYTHON) dv/sim.py lgs_top.f)
+INCLUDES  = -Irtl/include
+
+# shipped builds: default, and the ends of every parameter range
+BUILDS = \
+  "NUM_STAGES=8 EXACT_DEPTH=1024 TCAM_ENTRIES=128 SALU_DEPTH=4096" \
+  "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256" \
+  "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
+
+.PHONY: all lint test elab mutants synth pnr clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  params=$$(for p in $$b; do printf -- '-G%s ' $$p; done); \
+	  echo "verilator -Wall lgs_top $$b"; \
+	  $(VERILATOR) --lint-only -Wall $(INCLUDES) rtl/lint/lgs.vlt $(TOP_FILES) --top-module lgs_top $$params; \
+	  sparams=$$(for p in $$b; do printf -- '-G %s ' $$p; done); \
+	  echo "slang lgs_top $$b"; \
+	  $(SLANG) -q --error-limit 20 $(INCLUDES) --top lgs_top $$sparams $(TOP_FILES); \
+	done
+
+test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for b in $(BUILDS); do \
+	  echo "yosys elab lgs_top $$b"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "$$(sed "s/@PARAMS@/$$(for p in $$b; do printf -- '-G%s ' $$p; done)/; s|@FILES@|$(TOP_FILES)|" syn/elab.ys)"; \
+	done
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+synth:
+	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
+
+clean:
+	rm -rf $(BUILD)
