@@ -1,0 +1,113 @@
+module lgs_ctrl_tb
+  import lgs_pkg::*;
+#(
+    parameter int unsigned NUM_STAGES   = NumStagesDefault,
+    parameter int unsigned EXACT_DEPTH  = ExactDepthDefault,
+    parameter int unsigned TCAM_ENTRIES = TcamEntriesDefault,
+    parameter int unsigned SALU_DEPTH   = SaluDepthDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [  AxilAddrW-1:0] s_axil_awaddr,
+    input  logic [            2:0] s_axil_awprot,
+    input  logic                   s_axil_awvalid,
+    output logic                   s_axil_awready,
+    input  logic [  AxilDataW-1:0] s_axil_wdata,
+    input  logic [AxilDataW/8-1:0] s_axil_wstrb,
+    input  logic                   s_axil_wvalid,
+    output logic                   s_axil_wready,
+    output logic [            1:0] s_axil_bresp,
+    output logic                   s_axil_bvalid,
+    input  logic                   s_axil_bready,
+    input  logic [  AxilAddrW-1:0] s_axil_araddr,
+    input  logic [            2:0] s_axil_arprot,
+    input  logic                   s_axil_arvalid,
+    output logic                   s_axil_arready,
+    output logic [  AxilDataW-1:0] s_axil_rdata,
+    output logic [            1:0] s_axil_rresp,
+    output logic                   s_axil_rvalid,
+    input  logic                   s_axil_rready,
+
+    output logic irq,
+    input  logic init_done,
+    output logic ready,
+
+    output logic [$bits(lgs_cfg_wr_t)-1:0] cfg,
+    output logic [$bits(lgs_commit_t)-1:0] commit,
+    input  logic                           commit_busy,
+    output logic                           epoch_bank,
+    input  logic                           admit_valid,
+    input  logic                           admit_bank,
+    input  logic                           retire_valid,
+    input  logic                           retire_bank,
+
+    output logic                             ctrl_req_valid,
+    output logic [$bits(lgs_ctrl_req_t)-1:0] ctrl_req,
+    input  logic                             ctrl_req_ready,
+    input  logic [$bits(lgs_ctrl_rsp_t)-1:0] ctrl_rsp,
+
+    output logic [                     NUM_STAGES-1:0] tbl_req_valid,
+    output logic [           $bits(lgs_tbl_req_t)-1:0] tbl_req,
+    input  logic [                     NUM_STAGES-1:0] tbl_req_ready,
+    input  logic [NUM_STAGES*$bits(lgs_tbl_rsp_t)-1:0] tbl_rsp,
+
+    input logic [NumPorts*$bits(lgs_rx_drop_evt_t)-1:0] rx_drop_evt,
+    input logic [            $bits(lgs_perr_evt_t)-1:0] perr_evt,
+    input logic [NumPorts*$bits(lgs_tx_drop_evt_t)-1:0] tx_drop_evt,
+    input logic [  NUM_STAGES*$bits(lgs_ecc_evt_t)-1:0] ecc_evt
+);
+
+  lgs_ctrl #(
+      .NUM_STAGES  (NUM_STAGES),
+      .EXACT_DEPTH (EXACT_DEPTH),
+      .TCAM_ENTRIES(TCAM_ENTRIES),
+      .SALU_DEPTH  (SALU_DEPTH)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .s_axil_awaddr_i (s_axil_awaddr),
+      .s_axil_awprot_i (s_axil_awprot),
+      .s_axil_awvalid_i(s_axil_awvalid),
+      .s_axil_awready_o(s_axil_awready),
+      .s_axil_wdata_i  (s_axil_wdata),
+      .s_axil_wstrb_i  (s_axil_wstrb),
+      .s_axil_wvalid_i (s_axil_wvalid),
+      .s_axil_wready_o (s_axil_wready),
+      .s_axil_bresp_o  (s_axil_bresp),
+      .s_axil_bvalid_o (s_axil_bvalid),
+      .s_axil_bready_i (s_axil_bready),
+      .s_axil_araddr_i (s_axil_araddr),
+      .s_axil_arprot_i (s_axil_arprot),
+      .s_axil_arvalid_i(s_axil_arvalid),
+      .s_axil_arready_o(s_axil_arready),
+      .s_axil_rdata_o  (s_axil_rdata),
+      .s_axil_rresp_o  (s_axil_rresp),
+      .s_axil_rvalid_o (s_axil_rvalid),
+      .s_axil_rready_i (s_axil_rready),
+      .irq_o           (irq),
+      .init_done_i     (init_done),
+      .ready_o         (ready),
+      .cfg_o           (cfg),
+      .commit_o        (commit),
+      .commit_busy_i   (commit_busy),
+      .epoch_bank_o    (epoch_bank),
+      .admit_valid_i   (admit_valid),
+      .admit_bank_i    (admit_bank),
+      .retire_valid_i  (retire_valid),
+      .retire_bank_i   (retire_bank),
+      .ctrl_req_valid_o(ctrl_req_valid),
+      .ctrl_req_o      (ctrl_req),
+      .ctrl_req_ready_i(ctrl_req_ready),
+      .ctrl_rsp_i      (ctrl_rsp),
+      .tbl_req_valid_o (tbl_req_valid),
+      .tbl_req_o       (tbl_req),
+      .tbl_req_ready_i (tbl_req_ready),
+      .tbl_rsp_i       (tbl_rsp),
+      .rx_drop_evt_i   (rx_drop_evt),
+      .perr_evt_i      (perr_evt),
+      .tx_drop_evt_i   (tx_drop_evt),
+      .ecc_evt_i       (ecc_evt)
+  );
+
+endmodule
