@@ -1,0 +1,347 @@
+from collections import deque
+from dataclasses import dataclass, field
+
+from . import encoder as enc
+from . import phv as P
+from .calls import Firmware
+from .controller import CTRL_SLOT_OPS, Controller
+from .deparser import DeparserConfig, Egress, deparse
+from .ingress import PortIngress, frame_to_beats
+from .parser import GLOBAL_RESET, ParserConfig, parse
+from . import stage as S
+from .deparser import NUM_TX_DROP
+from .ingress import NUM_RX_DROP, RX_BUF_FULL
+from .stage import Stage, StageConfig
+
+EPOCH_MASK = 0xFFFF
+NUM_PORTS = 4
+
+CTRL_OPS = {
+    enc.OP_TCAM_WRITE: S.CTRL_TCAM_WRITE,
+    enc.OP_REG_READ: S.CTRL_REG_READ,
+    enc.OP_REG_WRITE: S.CTRL_REG_WRITE,
+    enc.OP_COUNTER_READ: S.CTRL_CNT_READ,
+    enc.OP_METER_CFG: S.CTRL_METER_CFG,
+    enc.OP_METER_READ: S.CTRL_METER_READ,
+}
+
+STAGE_KEYS = {
+    enc.CFG_XBAR_SELECT: "xbar",
+    enc.CFG_HASH_CFG: "hash",
+    enc.CFG_STAGE_POLICY: "policy",
+    enc.CFG_ACTION_WORD: "action",
+    enc.CFG_SALU_PROGRAM: "salu",
+}
+
+
+@dataclass
+class Expect:
+    """Expected response of one descriptor; `allowed` lists statuses the timing can also give."""
+    response: enc.Response
+    allowed: set = None
+    moves_max: int = 0
+    undo: object = None
+
+    def check(self, actual):
+        want = self.response
+        if actual.opcode != want.opcode or actual.tag != want.tag:
+            return False
+        if want.status is None:
+            return False
+        if actual.status == want.status and self.moves_max and want.status == enc.ST_OK:
+            return actual.moves <= self.moves_max and actual.data == want.data
+        if actual.status == want.status:
+            return actual.moves == want.moves and actual.data == want.data
+        if self.allowed and actual.status in self.allowed:
+            return actual.moves == 0 and actual.data == 0
+        return False
+
+    def accept(self, actual):
+        """Bring the model in line with an allowed alternative outcome."""
+        if actual.status != self.response.status and self.undo is not None:
+            self.undo()
+            self.undo = None
+
+
+@dataclass
+class Call:
+    descriptors: list
+    expects: list
+
+    @property
+    def expect(self):
+        return self.expects[-1]
+
+    @property
+    def response(self):
+        return self.expects[-1].response
+
+    @property
+    def status(self):
+        return self.expects[-1].response.status
+
+    @property
+    def data(self):
+        return self.expects[-1].response.data
+
+
+@dataclass
+class Packet:
+    id: int
+    port: int
+    frame: bytes
+    epoch: int = None
+    ts_ingress: int = 0
+    ts_pipe: int = 0
+    egress: Egress = None
+    phv: P.Phv = None
+    meta: P.Meta = None
+    trace: list = field(default_factory=list)
+
+
+class Config:
+    """Shadow copy and two banks of every epoch-banked target."""
+
+    def __init__(self):
+        self.shadow = {}
+        self.banks = [{}, {}]
+        self._views = [{}, {}]
+        self.shadow[(enc.CFG_PARSE_GLOBAL, 0, 0)] = GLOBAL_RESET
+        self.banks = [dict(self.shadow), dict(self.shadow)]
+
+    def write(self, target, stage, index, entry):
+        self.shadow[(target, stage, index)] = entry
+
+    def load(self, bank):
+        previous = (self.banks[bank], self._views[bank])
+        self.banks[bank] = dict(self.shadow)
+        self._views[bank] = {}
+        return previous
+
+    def restore(self, bank, previous):
+        self.banks[bank], self._views[bank] = previous
+
+    def _entries(self, bank, target, stage=0):
+        return {i: e for (t, s, i), e in self.banks[bank].items() if t == target and s == stage}
+
+    def parser(self, bank):
+        views = self._views[bank]
+        if "parser" not in views:
+            views["parser"] = ParserConfig(self._entries(bank, enc.CFG_PARSE_ENTRY),
+                                           self._entries(bank, enc.CFG_PARSE_POLICY),
+                                           self._entries(bank, enc.CFG_PARSE_GLOBAL).get(0, 0))
+        return views["parser"]
+
+    def deparser(self, bank):
+        views = self._views[bank]
+        if "deparser" not in views:
+            entries = self._entries(bank, enc.CFG_DEPARSE_HDR_ID)
+            entries["global"] = self._entries(bank, enc.CFG_DEPARSE_GLOBAL).get(0, 0)
+            views["deparser"] = DeparserConfig(entries)
+        return views["deparser"]
+
+    def stage(self, bank, number):
+        views = self._views[bank]
+        if ("stage", number) not in views:
+            entries = {}
+            for (t, s, i), e in self.banks[bank].items():
+                if s == number and t in STAGE_KEYS:
+                    entries[(STAGE_KEYS[t], i)] = e
+            views[("stage", number)] = StageConfig(entries)
+        return views[("stage", number)]
+
+
+class Model:
+    """Transaction-level model of the whole block."""
+
+    def __init__(self, num_stages=8, exact_depth=1024, tcam_entries=128, salu_depth=4096):
+        self.num_stages = num_stages
+        self.exact_depth = exact_depth
+        self.tcam_entries = tcam_entries
+        self.salu_depth = salu_depth
+        self.reset()
+
+    def reset(self):
+        self.config = Config()
+        self.stages = [Stage(s, self.exact_depth, self.tcam_entries, self.salu_depth)
+                       for s in range(self.num_stages)]
+        self.epoch = 0
+        self.controller = Controller(self)
+        self.ports = [PortIngress() for _ in range(NUM_PORTS)]
+        self.rx_drops = [[0] * NUM_RX_DROP for _ in range(NUM_PORTS)]
+        self.perr_counts = [0] * (P.PERR_MISS + 1)
+        self.tx_drops = [[0] * NUM_TX_DROP for _ in range(NUM_PORTS)]
+        self.waiting = [deque() for _ in range(NUM_PORTS)]
+        self.packets = {}
+        self.egress = [[] for _ in range(NUM_PORTS)]
+        self.next_id = 0
+        self.deferred = False
+        self.pending_ctrl = deque()
+        self.packets_since_commit = 0
+        self.trace = False
+        self.now = 0
+        self.fw = Firmware(self.call)
+
+    # controller backend
+
+    def commit_in_progress(self):
+        return False
+
+    def cfg_write(self, target, stage, index, entry):
+        per_stage = enc.CFG_TARGETS[target][0]
+        self.config.write(target, stage if per_stage else 0, index, entry)
+
+    def commit(self):
+        self.epoch = (self.epoch + 1) & EPOCH_MASK
+        self._replaced = self.config.load(self.epoch & 1)
+        self.packets_since_commit = 0
+        return self.epoch
+
+    def exact_insert(self, stage, key, action, data):
+        status, self._insert_allowed, self._insert_moves = self.stages[stage].exact.insert(key, action, data)
+        self._insert_key = (stage, key)
+        return status, 0
+
+    def exact_delete(self, stage, key):
+        return self.stages[stage].exact.delete(key)
+
+    def exact_seed(self, stage, seed_a, seed_b):
+        return self.stages[stage].exact.seed(seed_a, seed_b)
+
+    def ctrl_slot(self, opcode, stage, array, index, clear, operand):
+        op_code = CTRL_OPS[opcode]
+        if self.deferred:
+            self.pending_ctrl.append((stage, op_code, array, index, clear, operand))
+            return None, 0
+        return self.stages[stage].control(op_code, array, index, clear, operand, self.now)
+
+    # firmware calls
+
+    def execute(self, descriptors):
+        """Run descriptors and return one Expect per descriptor."""
+        out = []
+        for d in descriptors:
+            self._insert_allowed = None
+            self._insert_moves = 0
+            words = d.words() if hasattr(d, "words") else list(d)
+            before, since = self.epoch, self.packets_since_commit
+            rsp = self.controller.execute(words)
+            expect = Expect(rsp)
+            if rsp.opcode == enc.OP_EXACT_INSERT and self._insert_allowed is not None and rsp.status == enc.ST_OK:
+                expect.allowed = self._insert_allowed - {enc.ST_OK}
+                expect.moves_max = self._insert_moves
+                stage, key = self._insert_key
+                expect.undo = lambda st=stage, k=key: self.stages[st].exact.undo_insert(k)
+            if rsp.opcode == enc.OP_COMMIT and rsp.status == enc.ST_OK and before and since:
+                expect.allowed = {enc.ST_BUSY}
+                expect.undo = lambda b=before, old=self._replaced: self._undo_commit(b, old)
+            if self.deferred and rsp.opcode in CTRL_SLOT_OPS and rsp.status is None:
+                self.pending_ctrl[-1] = self.pending_ctrl[-1] + (expect,)
+            out.append(expect)
+        return out
+
+    def _undo_commit(self, before, replaced):
+        self.config.restore((before + 1) & 1, replaced)
+        self.epoch = before
+
+    def call(self, descriptors):
+        """Run the descriptors of one firmware call and return a Call."""
+        return Call(list(descriptors), self.execute(descriptors))
+
+    # packets
+
+    def ingress_beats(self, port, beats):
+        """Feed AXI4-Stream beats of one port; good frames are queued and their ids returned."""
+        ids = []
+        for kind, value in self.ports[port].feed_all(beats):
+            if kind == "drop":
+                self.rx_drops[port][value] += 1
+            else:
+                ids.append(self.submit(port, value))
+        return ids
+
+    def ingress_frame(self, port, frame, err=False):
+        return self.ingress_beats(port, frame_to_beats(frame, err))
+
+    def submit(self, port, frame):
+        pkt = Packet(self.next_id, port, bytes(frame))
+        self.next_id += 1
+        self.packets[pkt.id] = pkt
+        self.waiting[port].append(pkt.id)
+        return pkt.id
+
+    def buffer_drop(self, port):
+        self.rx_drops[port][RX_BUF_FULL] += 1
+
+    def process(self, pkt_id=None, port=None, epoch=None, ts_ingress=None, ts_pipe=None):
+        """Run one packet through parser, stages and deparser now, in pipeline order."""
+        if pkt_id is None:
+            pkt_id = self.waiting[port][0]
+        pkt = self.packets[pkt_id]
+        queue = self.waiting[pkt.port]
+        if not queue or queue[0] != pkt_id:
+            raise ValueError("packet %d is not the oldest waiting packet of port %d" % (pkt_id, pkt.port))
+        queue.popleft()
+        pkt.epoch = (self.epoch if epoch is None else epoch) & 1
+        if ts_ingress is not None:
+            pkt.ts_ingress = ts_ingress
+        if ts_pipe is not None:
+            pkt.ts_pipe = ts_pipe
+        self.packets_since_commit += 1
+
+        bank = pkt.epoch
+        result = parse(self.config.parser(bank), pkt.frame, pkt.port, pkt.ts_ingress, pkt.epoch)
+        meta, phv = result.meta, result.phv
+        meta.ts_pipe = pkt.ts_pipe
+        if result.perr != P.PERR_NONE:
+            self.perr_counts[result.perr] += 1
+        if meta.kind == P.SLOT_PKT:
+            for st in self.stages:
+                if self.trace:
+                    st.trace = pkt.trace
+                phv = st.process(self.config.stage(bank, st.number), phv, meta)
+                st.trace = None
+        pkt.phv, pkt.meta = phv, meta
+        pkt.egress = deparse(self.config.deparser(bank), meta.kind, phv, meta, pkt.frame)
+        if not pkt.egress.sent:
+            self.tx_drops[pkt.port][pkt.egress.drop] += 1
+        self.egress[pkt.port].append(pkt.id)
+        return pkt
+
+    def packet(self, port, frame, **kwargs):
+        """Submit and process one good frame at once."""
+        return self.process(self.submit(port, frame), **kwargs)
+
+    def control_slot(self, ts_pipe=0):
+        """Execute the oldest deferred control slot in its pipeline position."""
+        stage, op_code, array, index, clear, operand, expect = self.pending_ctrl.popleft()
+        status, data = self.stages[stage].control(op_code, array, index, clear, operand, ts_pipe)
+        expect.response.status = status
+        expect.response.data = data if status == enc.ST_OK else 0
+        return expect
+
+    def run(self, order):
+        """Process a whole pipeline order: packet ids, dicts with id and time stamps, or 'ctrl'."""
+        results = []
+        for item in order:
+            if item == "ctrl":
+                results.append(self.control_slot())
+            elif isinstance(item, dict):
+                item = dict(item)
+                if item.pop("kind", None) == "ctrl":
+                    results.append(self.control_slot(item.get("ts_pipe", 0)))
+                else:
+                    results.append(self.process(**item))
+            else:
+                results.append(self.process(item))
+        return results
+
+    def expected_egress(self, port):
+        """Egress of one lane in order: sent frames and drops."""
+        return [self.packets[i].egress for i in self.egress[port]]
+
+    def reg(self, stage, array, index):
+        return self.stages[stage].regs[array].get(index, 0)
+
+    def counter(self, stage, index):
+        return self.stages[stage].counters.get(index, (0, 0))
