@@ -250,7 +250,8 @@ deparser, and bits [25:16] those of bank 1.
 =====  ==========  ===========================================================
 Bits   Field       Meaning
 =====  ==========  ===========================================================
-15:0   ``INDEX``   RAM index of the entry
+15:0   ``INDEX``   RAM index of the entry (for the exact table, the way in
+                   bits 13:12 and the slot in bits 11:0)
 18:16  ``UNIT``    unit (``lgs_ecc_unit_e``: exact 0, action 1, stateful
                    array 0 2, stateful array 1 3, counter 4, meter 5)
 27:24  ``STAGE``   stage number
@@ -464,7 +465,8 @@ OpCommit        none                                0     StOk, data [15:0] new
                                                           epoch
 OpExactInsert   ``STAGE``, ``IMM_LO`` [7:0] action  2     StOk, StDup, StFull,
                 index, ``IMM_HI`` action data             StEccError, ``MOVES``
-OpExactDelete   ``STAGE``                           2     StOk, StMissing
+OpExactDelete   ``STAGE``                           2     StOk, StMissing,
+                                                          StEccError
 OpExactSeed     ``STAGE``, ``IMM_LO`` seed A,       0     StOk, StLocked
                 ``IMM_HI`` seed B
 OpTcamWrite     ``STAGE``, ``INDEX``                2     StOk, StEccError
@@ -565,7 +567,9 @@ into a stage that accepts the request at once is therefore visible to a read
 whose address handshake comes at most 69 cycles after that write handshake.
 
 ``OpExactDelete`` removes the key and answers StOk, or StMissing when the key is
-not installed.
+not installed. When no clean copy of the key is found but one of its candidate
+slots holds an uncorrectable error, the delete answers StEccError and writes
+nothing, because the key may be in the damaged entry.
 
 ``OpExactSeed`` writes the two 32-bit seeds of the exact index hashes (seed A
 from ``IMM_LO``, seed B from ``IMM_HI``). Way ``w`` of the table is indexed by

@@ -1,0 +1,433 @@
+"""cocotb tests of lgs_exact against the model of its format document."""
+
+import collections
+import os
+import random
+
+import cocotb
+
+from exact_bench import ExactBench
+from exact_model import (
+    CODE_W,
+    NUM_WAYS,
+    ST_BAD_OPCODE,
+    ST_DUP,
+    ST_ECC_ERROR,
+    ST_FULL,
+    ST_LOCKED,
+    ST_MISSING,
+    ST_OK,
+    STASH_ENTRIES,
+    VALID_BIT,
+    key_for_slots,
+)
+
+DEPTH = int(os.environ.get("EXACT_DEPTH", "1024"))
+SEED = 0x5EED + DEPTH
+TABLE = NUM_WAYS * DEPTH
+UNIT_EXACT = 0
+
+
+def rand_action(rng):
+    return rng.getrandbits(8), rng.getrandbits(32)
+
+
+async def bench_up(dut, salt):
+    bench = ExactBench(dut, DEPTH, SEED + salt)
+    await bench.start()
+    return bench
+
+
+async def fill(bench, count, rng):
+    """Insert fresh random keys until the model holds count keys."""
+    while len(bench.model.keys) < count:
+        key = rng.getrandbits(128)
+        req = await bench.insert(key, *rand_action(rng))
+        assert req.status == ST_OK, f"insert at {len(bench.model.keys)} keys gave {req.status}"
+    bench.check()
+
+
+def full_candidates(bench, key, where_of):
+    """The candidates of key, when all four hold keys, as (way, slot, key)."""
+    slots = bench.model.slots(key)
+    out = []
+    for w, s in enumerate(slots):
+        occupant = where_of.get((w, s))
+        if occupant is None:
+            return None
+        out.append((w, s, occupant))
+    return out
+
+
+def inverse(where):
+    return {loc: key for key, loc in where.items() if loc != "stash"}
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def fill_to_full(dut):
+    """Random inserts to 90% and on to the first FULL, with lookups every cycle."""
+    bench = await bench_up(dut, 1)
+    bench.scrub_every = 37
+    rng = random.Random(SEED)
+    target = (TABLE * 9) // 10
+    first_full = None
+    inserts = 0
+    while first_full is None:
+        key = rng.getrandbits(128)
+        action, data = rand_action(rng)
+        req = await bench.insert(key, action, data)
+        inserts += 1
+        if req.status == ST_FULL:
+            first_full = len(bench.model.keys)
+            assert len(bench.stash()) == STASH_ENTRIES, "FULL with a free stash entry"
+        else:
+            assert req.status == ST_OK
+        if len(bench.model.keys) == target:
+            bench.check()
+            latency_90 = bench.max_latency
+            stash_90 = len(bench.stash())
+            dut._log.info(
+                "90%% load (%d keys): max insert latency %d cycles, stash %d, moves %s",
+                target, latency_90, stash_90, dict(sorted(bench.moves.items())))
+        if inserts > 2 * TABLE:
+            raise AssertionError("no FULL before twice the table size")
+    bench.check()
+    where = bench.check_structure()
+    in_stash = sum(1 for loc in where.values() if loc == "stash")
+    dut._log.info(
+        "first FULL after %d keys: load %.1f%% of %d slots (%d in the stash), "
+        "max insert latency %d cycles, moves %s, %d lookups of which %d on moving keys",
+        first_full, 100.0 * (first_full - in_stash) / TABLE, TABLE, in_stash, bench.max_latency,
+        dict(sorted(bench.moves.items())), bench.lookup_count, bench.hot_lookups)
+    assert latency_90 <= 64
+    assert bench.hot_lookups > 0
+    assert not bench.events, f"ecc events on a clean table: {bench.events[:4]}"
+
+    # stash keys: duplicate, delete, reinsert
+    stash_keys = [e["key"] for e in bench.stash()]
+    req = await bench.insert(stash_keys[0], 1, 2)
+    assert req.status == ST_DUP
+    req = await bench.delete(stash_keys[0])
+    assert req.status == ST_OK
+    req = await bench.insert(stash_keys[0], 3, 4)
+    assert req.status == ST_OK
+    bench.check()
+    bench.check_structure()
+
+    # delete half, check, reinsert with new contents
+    keys = list(bench.model.keys)
+    rng.shuffle(keys)
+    gone = keys[: len(keys) // 2]
+    for key in gone:
+        req = await bench.delete(key)
+        assert req.status == ST_OK
+    for key in gone[:50]:
+        req = await bench.delete(key)
+        assert req.status == ST_MISSING
+    bench.check_structure()
+    for key in gone:
+        if len(bench.model.keys) >= target - STASH_ENTRIES:
+            break
+        req = await bench.insert(key, *rand_action(rng))
+        assert req.status == ST_OK
+    await bench.cycles(20)
+    bench.check()
+    bench.check_structure()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def status_codes(dut):
+    """DUP, MISSING, LOCKED, seeds and unknown operations."""
+    bench = await bench_up(dut, 2)
+    rng = random.Random(SEED + 2)
+    assert int(dut.seed_a_o.value) == 0 and int(dut.seed_b_o.value) == 0
+
+    keys = [rng.getrandbits(128) for _ in range(40)]
+    for key in keys:
+        req = await bench.insert(key, *rand_action(rng))
+        assert req.status == ST_OK and req.moves == 0
+        assert req.latency == 7, f"empty-slot insert took {req.latency} cycles"
+    for key in keys[:10]:
+        req = await bench.insert(key, 0, 0)
+        assert req.status == ST_DUP and req.moves == 0
+        assert req.latency == 6
+    absent = rng.getrandbits(128)
+    req = await bench.delete(absent)
+    assert req.status == ST_MISSING and req.latency == 6
+
+    req = await bench.seed(0x12345678, 0x9ABCDEF0)
+    assert req.status == ST_LOCKED and req.latency == 1
+    assert int(dut.seed_a_o.value) == 0 and int(dut.seed_b_o.value) == 0
+
+    req = await bench.op(3, keys[0])
+    assert req.status == ST_BAD_OPCODE and req.latency == 1
+    bench.check_structure()
+
+    # delete then reinsert with new contents
+    for key in keys[:20]:
+        req = await bench.delete(key)
+        assert req.status == ST_OK and req.latency == 7
+        req = await bench.delete(key)
+        assert req.status == ST_MISSING
+    for key in keys[:20]:
+        req = await bench.insert(key, 0x5A, 0xC0FFEE)
+        assert req.status == ST_OK
+
+    for key in keys:
+        req = await bench.delete(key)
+        assert req.status == ST_OK
+    req = await bench.seed(0x12345678, 0x9ABCDEF0)
+    assert req.status == ST_OK
+    assert int(dut.seed_a_o.value) == 0x12345678
+    assert int(dut.seed_b_o.value) == 0x9ABCDEF0
+
+    # the new seeds place keys and serve lookups
+    await fill(bench, (TABLE * 3) // 4, rng)
+    bench.check_structure()
+    req = await bench.seed(1, 2)
+    assert req.status == ST_LOCKED
+    await bench.cycles(20)
+    bench.check()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def victim_double_error(dut):
+    """An uncorrectable victim aborts the insert with nothing written."""
+    bench = await bench_up(dut, 3)
+    rng = random.Random(SEED + 3)
+    await fill(bench, (TABLE * 85) // 100, rng)
+    where = bench.check_structure()
+    occupied = inverse(where)
+
+    # a new key whose candidates and all their other slots are taken, so that
+    # the search must read keys from the second level
+    chosen = None
+    for _ in range(200000):
+        key = rng.getrandbits(128)
+        cands = full_candidates(bench, key, occupied)
+        if cands is None:
+            continue
+        cand_slots = {(w, s) for w, s, _ in cands}
+        second = set()
+        ok = True
+        for w, s, occupant in cands:
+            for v, slot in enumerate(bench.model.slots(occupant)):
+                if v == w:
+                    continue
+                if (v, slot) not in occupied or (v, slot) in cand_slots:
+                    ok = False
+                second.add((v, slot))
+        if ok:
+            chosen = (key, second)
+            break
+    assert chosen is not None, "no key needs a second-level search"
+    key, second = chosen
+
+    # uncorrectable errors in every possible second-level victim
+    bench.lookups_on = False
+    await bench.drain()
+    for w, s in second:
+        await bench.flip(w, s, [60, 61])
+    bench.corrupt = {loc: "dbe" for loc in second}
+    bench.placement = where
+    bench.lookups_on = True
+    before = bench.snapshot()
+    first_event = len(bench.events)
+    req = await bench.insert(key, 7, 0x2A)
+    assert req.status == ST_ECC_ERROR, f"status {req.status}"
+    assert req.moves == 0
+    await bench.cycles(3)
+    after = bench.snapshot()
+    changed = [(w, i) for w in range(NUM_WAYS) for i in range(DEPTH) if before[0][w][i] != after[0][w][i]]
+    assert not changed and before[1] == after[1], f"the aborted insert changed {changed}"
+    dbe_events = [e for e in bench.events[first_event:] if e[1] == 1]
+    assert any(((e[3] >> 12) & 3, e[3] & 0xFFF) in second for e in dbe_events), "no dbe event"
+    await bench.cycles(10)
+    bench.check()
+
+    # a lookup of a corrupted key sees the error, not a miss or a hit
+    loc = next(iter(second))
+    victim = occupied[loc]
+    bad = {w << 12 | s for w, s in enumerate(bench.model.slots(victim)) if (w, s) in second}
+    events = await bench.lookup_once(victim)
+    bench.check()
+    assert [e[3] for e in events if e[1] == 1] == [min(bad)], events
+
+    # repaired, the same insert goes through
+    bench.lookups_on = False
+    await bench.drain()
+    for w, s in second:
+        await bench.flip(w, s, [60, 61])
+    bench.corrupt = {}
+    bench.lookups_on = True
+    req = await bench.insert(key, 7, 0x2A)
+    assert req.status == ST_OK
+    assert 2 <= req.moves <= 8, f"moves {req.moves}"
+    bench.check()
+    bench.check_structure()
+
+    # an uncorrectable candidate aborts as well, and delete reports it
+    where = bench.check_structure()
+    occupied = inverse(where)
+    for _ in range(100000):
+        key = rng.getrandbits(128)
+        cands = full_candidates(bench, key, occupied)
+        if cands is not None:
+            break
+    w, s, occupant = cands[1]
+    bench.lookups_on = False
+    await bench.drain()
+    await bench.flip(w, s, [VALID_BIT - 3, 5])
+    bench.corrupt = {(w, s): "dbe"}
+    bench.placement = where
+    bench.lookups_on = True
+    before = bench.snapshot()
+    req = await bench.insert(key, 1, 1)
+    assert req.status == ST_ECC_ERROR
+    req = await bench.delete(occupant)
+    assert req.status == ST_ECC_ERROR
+    req = await bench.insert(occupant, 1, 1)
+    assert req.status == ST_ECC_ERROR
+    assert bench.snapshot() == before
+    bench.lookups_on = False
+    await bench.drain()
+    await bench.flip(w, s, [VALID_BIT - 3, 5])
+    bench.corrupt = {}
+    bench.lookups_on = True
+    req = await bench.delete(occupant)
+    assert req.status == ST_OK
+    await bench.cycles(10)
+    bench.check()
+    bench.check_structure()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def single_error_and_scrub(dut):
+    """Corrected on lookup, written back by a scrub step, events reported."""
+    bench = await bench_up(dut, 4)
+    rng = random.Random(SEED + 4)
+    await fill(bench, 200, rng)
+    bench.lookups_on = False
+    await bench.drain()
+    where = bench.check_structure()
+    placed = [(k, loc) for k, loc in where.items() if loc != "stash"]
+    key, (w, s) = placed[0]
+    clean = bench.mem_read(w, s)
+
+    await bench.flip(w, s, [45])
+    bench.corrupt = {(w, s): "sbe"}
+    bench.placement = where
+    events = await bench.lookup_once(key)
+    bench.check()
+    assert (UNIT_EXACT, w << 12 | s) in [(e[2], e[3]) for e in events if e[1] == 0], events
+    assert bench.mem_read(w, s) != clean, "a lookup must not write"
+
+    first_event = len(bench.events)
+    await bench.scrub_step(s + 3 * DEPTH)
+    assert bench.mem_read(w, s) == clean, "scrub did not write back"
+    scrub_events = bench.events[first_event:]
+    assert (0, w << 12 | s) in [(e[1], e[3]) for e in scrub_events], scrub_events
+    bench.corrupt = {}
+    events = await bench.lookup_once(key)
+    assert not events, events
+
+    # two ways of one slot index, reported in way order
+    slot = s
+    for way in (0, 2):
+        await bench.flip(way, slot, [CODE_W - 1 - way])
+    before = [bench.mem_read(way, slot) for way in range(NUM_WAYS)]
+    first_event = len(bench.events)
+    await bench.scrub_step(slot)
+    got = [e[3] for e in bench.events[first_event:]]
+    assert got == [0 << 12 | slot, 2 << 12 | slot], got
+    for way in (0, 2):
+        assert bench.mem_read(way, slot) == before[way] ^ (1 << (CODE_W - 1 - way))
+
+    # a scrub step with four corrected ways holds off an insert
+    slot = placed[2][1][1]
+    for way in range(NUM_WAYS):
+        await bench.flip(way, slot, [CODE_W - 1])
+    bench.scrub = slot
+    first_event = len(bench.events)
+    await bench.cycles(3)
+    req = await bench.insert(rng.getrandbits(128), 1, 2)
+    assert req.status == ST_OK
+    assert 8 <= req.latency <= 14, f"insert behind a scrub took {req.latency} cycles"
+    got = [(e[1], e[3]) for e in bench.events[first_event:]]
+    assert got == [(0, way << 12 | slot) for way in range(NUM_WAYS)], got
+
+    # an uncorrectable word is reported and left alone
+    key, (w, s) = placed[1]
+    await bench.flip(w, s, [1, 2])
+    word = bench.mem_read(w, s)
+    first_event = len(bench.events)
+    await bench.scrub_step(s)
+    assert (1, w << 12 | s) in [(e[1], e[3]) for e in bench.events[first_event:]]
+    assert bench.mem_read(w, s) == word
+    await bench.flip(w, s, [1, 2])
+    await bench.cycles(10)
+    bench.check()
+    bench.check_structure()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def sweep_after_reset(dut):
+    """Random RAM contents and a reset in mid-insert are swept to empty."""
+    bench = await bench_up(dut, 5)
+    rng = random.Random(SEED + 5)
+    assert bench.sweep_cycles <= DEPTH + 2, f"sweep took {bench.sweep_cycles} cycles"
+    await fill(bench, TABLE // 2, rng)
+
+    # reset while an insert is in flight, with random words everywhere
+    old = list(bench.model.keys)
+    pending = cocotb.start_soon(bench.insert(rng.getrandbits(128), 1, 1))
+    await bench.cycles(9)
+    for w in range(NUM_WAYS):
+        for i in range(DEPTH):
+            bench.mem_write(w, i, rng.getrandbits(CODE_W) | (1 << VALID_BIT))
+    cycles = await bench.reset()
+    await pending
+    assert cycles <= DEPTH + 2, f"sweep took {cycles} cycles"
+    for w in range(NUM_WAYS):
+        for i in range(DEPTH):
+            assert bench.mem_read(w, i) == 0, f"way {w} slot {i} not swept"
+    assert bench.stash() == []
+    assert int(dut.seed_a_o.value) == 0
+
+    # a request in the first cycle after the sweep, and lookups of old keys
+    req = await bench.insert(old[0], 9, 9)
+    assert req.status == ST_OK and req.latency == 7
+    for key in old[1:200]:
+        events = await bench.lookup_once(key)
+        assert not events
+    await fill(bench, 500, rng)
+    await bench.cycles(10)
+    bench.check()
+    bench.check_structure()
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def crowded_slots(dut):
+    """Keys built to share a few slots, so that searches meet their own path."""
+    bench = await bench_up(dut, 6)
+    rng = random.Random(SEED + 6)
+    region = [rng.sample(range(DEPTH), 3) for _ in range(NUM_WAYS)]
+    pool = [key_for_slots([rng.choice(region[w]) for w in range(NUM_WAYS)], DEPTH, rng)
+            for _ in range(40)]
+    results = collections.Counter()
+    for step in range(800):
+        key = rng.choice(pool)
+        if rng.random() < 0.65:
+            req = await bench.insert(key, *rand_action(rng))
+            results[("insert", req.status, req.moves > 0)] += 1
+        else:
+            req = await bench.delete(key)
+            results[("delete", req.status)] += 1
+        if step % 50 == 0:
+            bench.check_structure()
+    await bench.cycles(10)
+    bench.check()
+    bench.check_structure()
+    dut._log.info("crowded slots: %s", dict(results))
+    assert results[("insert", ST_FULL, False)] > 0
+    assert sum(n for k, n in results.items() if k[0] == "insert" and k[2]) > 20

@@ -1,0 +1,36 @@
+import os
+from pathlib import Path
+
+import pytest
+
+import sim
+
+HERE = Path(__file__).resolve().parent
+RTL = sim.ROOT / "rtl" / "stage"
+
+# the unit's own sources in compile order, so that the unit builds without the
+# rest of the stage
+SOURCES = [
+    RTL / "lgs_exact_pkg.sv",
+    RTL / "lgs_exact_hash.sv",
+    RTL / "lgs_exact_seed.sv",
+    RTL / "lgs_exact_stash.sv",
+    RTL / "lgs_exact_lookup.sv",
+    RTL / "lgs_exact_path.sv",
+    RTL / "lgs_exact_engine.sv",
+    RTL / "lgs_exact.sv",
+]
+
+
+@pytest.mark.parametrize("depth", [256, 1024])
+def test_exact(depth, monkeypatch):
+    monkeypatch.setenv("EXACT_DEPTH", str(depth))
+    sim.run(
+        toplevel="lgs_exact",
+        filelists=["lgs_common.f"],
+        extra_sources=SOURCES,
+        test_module="tb_exact",
+        test_dir=HERE,
+        build_name=f"exact_{depth}",
+        parameters={"DEPTH": depth},
+    )

@@ -1,0 +1,170 @@
+`include "lgs_assert.svh"
+
+module lgs_exact
+  import lgs_pkg::*;
+  import lgs_exact_pkg::*;
+#(
+    parameter int unsigned STAGE = 0,
+    parameter int unsigned DEPTH = ExactDepthDefault
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                 lkp_valid_i,
+    input logic [ExactKeyW-1:0] lkp_key_i,
+    input logic [         31:0] lkp_crc_a_i,
+    input logic [         31:0] lkp_crc_b_i,
+
+    output logic                   res_valid_o,
+    output logic                   res_hit_o,
+    output logic                   res_dbe_o,
+    output logic [ ActionIdxW-1:0] res_action_o,
+    output logic [ActionDataW-1:0] res_data_o,
+
+    output logic [31:0] seed_a_o,
+    output logic [31:0] seed_b_o,
+
+    input  logic         tbl_req_valid_i,
+    input  lgs_tbl_req_t tbl_req_i,
+    output logic         tbl_req_ready_o,
+    output lgs_tbl_rsp_t tbl_rsp_o,
+
+    input logic        scrub_valid_i,
+    input logic [15:0] scrub_index_i,
+
+    output lgs_ecc_evt_t ecc_evt_o,
+    output logic         init_done_o
+);
+
+  localparam int unsigned IdxW = $clog2(DEPTH);
+  localparam int unsigned InsertBound = 64;
+  localparam int unsigned WaitW = $clog2(InsertBound + 2);
+
+  logic a_re;
+  logic [NumWays-1:0][IdxW-1:0] a_addr;
+  logic [NumWays-1:0][EntryCodeW-1:0] a_rdata;
+  logic [NumWays-1:0] b_req;
+  logic [NumWays-1:0] b_we;
+  logic [NumWays-1:0][IdxW-1:0] b_addr;
+  logic [NumWays-1:0][EntryCodeW-1:0] b_wdata;
+  logic [NumWays-1:0][EntryCodeW-1:0] b_rdata;
+
+  lgs_exact_entry_t [StashEntries-1:0] stash;
+  lgs_exact_err_t lkp_err;
+  lgs_exact_err_t eng_err;
+  lgs_ecc_evt_t ecc_evt_q;
+
+  // way rams
+  for (genvar w = 0; w < NumWays; w++) begin : g_way
+    lgs_ram_dp #(
+        .WIDTH(EntryCodeW),
+        .DEPTH(DEPTH)
+    ) u_ram (
+        .clk_i    (clk_i),
+        .a_re_i   (a_re),
+        .a_addr_i (a_addr[w]),
+        .a_rdata_o(a_rdata[w]),
+        .b_req_i  (b_req[w]),
+        .b_we_i   (b_we[w]),
+        .b_addr_i (b_addr[w]),
+        .b_wdata_i(b_wdata[w]),
+        .b_rdata_o(b_rdata[w])
+    );
+  end
+
+  lgs_exact_lookup #(
+      .DEPTH(DEPTH)
+  ) u_lookup (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .lkp_valid_i (lkp_valid_i),
+      .lkp_key_i   (lkp_key_i),
+      .lkp_crc_a_i (lkp_crc_a_i),
+      .lkp_crc_b_i (lkp_crc_b_i),
+      .a_re_o      (a_re),
+      .a_addr_o    (a_addr),
+      .a_rdata_i   (a_rdata),
+      .stash_i     (stash),
+      .res_valid_o (res_valid_o),
+      .res_hit_o   (res_hit_o),
+      .res_dbe_o   (res_dbe_o),
+      .res_action_o(res_action_o),
+      .res_data_o  (res_data_o),
+      .err_o       (lkp_err)
+  );
+
+  lgs_exact_engine #(
+      .DEPTH(DEPTH)
+  ) u_engine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .tbl_req_valid_i(tbl_req_valid_i),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_req_ready_o(tbl_req_ready_o),
+      .tbl_rsp_o      (tbl_rsp_o),
+      .scrub_valid_i  (scrub_valid_i),
+      .scrub_index_i  (scrub_index_i),
+      .b_req_o        (b_req),
+      .b_we_o         (b_we),
+      .b_addr_o       (b_addr),
+      .b_wdata_o      (b_wdata),
+      .b_rdata_i      (b_rdata),
+      .stash_o        (stash),
+      .seed_a_o       (seed_a_o),
+      .seed_b_o       (seed_b_o),
+      .err_o          (eng_err),
+      .init_done_o    (init_done_o)
+  );
+
+  // ecc events, engine first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_evt_q <= '0;
+    end else if (eng_err.valid) begin
+      ecc_evt_q <= lgs_exact_evt(eng_err);
+    end else begin
+      ecc_evt_q <= lgs_exact_evt(lkp_err);
+    end
+  end
+
+  assign ecc_evt_o = ecc_evt_q;
+
+`ifndef SYNTHESIS
+  logic waiting_q;
+  logic [WaitW-1:0] wait_q;
+
+  // cycles from the first cycle a request is presented to its response
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      wait_q    <= '0;
+    end else if (tbl_rsp_o.valid) begin
+      waiting_q <= tbl_req_valid_i;
+      wait_q    <= WaitW'(tbl_req_valid_i);
+    end else if (waiting_q || tbl_req_valid_i) begin
+      waiting_q <= 1'b1;
+      if (wait_q != '1) wait_q <= wait_q + 1'b1;
+    end
+  end
+`endif
+
+`ifndef SYNTHESIS
+  // the simulator can evaluate a clock edge at time zero on random state,
+  // before reset is applied, so the checks start after the first edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) armed <= 1'b1;
+`endif
+
+  `LGS_ASSERT_INIT(ExactDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
+  `LGS_ASSERT_INIT(ExactStage_A, STAGE < MaxStages)
+  `LGS_ASSERT(InsertBound_A, waiting_q |-> wait_q <= WaitW'(InsertBound), clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(ReqHeld_A, tbl_req_valid_i && !tbl_req_ready_o |=> tbl_req_valid_i, clk_i,
+              !rst_ni || !armed)
+  `LGS_ASSERT(ReqStable_A, tbl_req_valid_i && !tbl_req_ready_o |=> $stable(tbl_req_i), clk_i,
+              !rst_ni || !armed)
+  `LGS_ASSERT(EccKnown_A, !$isunknown(ecc_evt_o.valid), clk_i, !rst_ni || !armed)
+
+endmodule

@@ -1,0 +1,658 @@
+`include "lgs_assert.svh"
+
+module lgs_exact_engine
+  import lgs_pkg::*;
+  import lgs_exact_pkg::*;
+#(
+    parameter  int unsigned DEPTH = ExactDepthDefault,
+    localparam int unsigned IdxW  = $clog2(DEPTH)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic         tbl_req_valid_i,
+    input  lgs_tbl_req_t tbl_req_i,
+    output logic         tbl_req_ready_o,
+    output lgs_tbl_rsp_t tbl_rsp_o,
+
+    input logic        scrub_valid_i,
+    // the scrub index wraps at the depth, so its upper bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [15:0] scrub_index_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic [NumWays-1:0]                 b_req_o,
+    output logic [NumWays-1:0]                 b_we_o,
+    output logic [NumWays-1:0][      IdxW-1:0] b_addr_o,
+    output logic [NumWays-1:0][EntryCodeW-1:0] b_wdata_o,
+    input  logic [NumWays-1:0][EntryCodeW-1:0] b_rdata_i,
+
+    output lgs_exact_entry_t [StashEntries-1:0] stash_o,
+    output logic             [            31:0] seed_a_o,
+    output logic             [            31:0] seed_b_o,
+    output lgs_exact_err_t                      err_o,
+    output logic                                init_done_o
+);
+
+  localparam int unsigned CountW = $clog2(NumWays * DEPTH + StashEntries + 1);
+
+  typedef enum logic [3:0] {
+    EngSweep,
+    EngIdle,
+    EngHash,
+    EngRead,
+    EngData,
+    EngDecode,
+    EngCheck,
+    EngHashOpt,
+    EngMirror,
+    EngChoose,
+    EngWrite,
+    EngScrubFix,
+    EngScrubReport
+  } eng_state_e;
+
+  typedef enum logic [1:0] {
+    FlowCand,
+    FlowWalk,
+    FlowScrub
+  } eng_flow_e;
+
+  typedef logic [NumWays-1:0][IdxW-1:0] slots_t;
+
+  eng_state_e state_q;
+  eng_state_e state_d;
+  eng_flow_e flow_q;
+  eng_flow_e flow_d;
+
+  logic [IdxW-1:0] sweep_q;
+  logic init_done_q;
+
+  lgs_tbl_req_t req_q;
+  lgs_exact_entry_t new_entry;
+  lgs_tbl_rsp_t rsp_d;
+  lgs_tbl_rsp_t rsp_q;
+  logic accept;
+
+  logic [TermW-1:0] term_a;
+  logic [TermW-1:0] term_b;
+  logic seed_write;
+
+  logic scrub_pend_q;
+  logic [IdxW-1:0] scrub_slot_q;
+  logic scrub_take;
+
+  logic [NumWays-1:0][DEPTH-1:0] mirror_q;
+  logic mirror_we;
+  logic [WayW-1:0] mirror_way;
+  logic [IdxW-1:0] mirror_slot;
+  logic mirror_val;
+
+  logic stash_match;
+  logic [StashIdxW-1:0] stash_match_idx;
+  logic stash_hit_q;
+  logic [StashIdxW-1:0] stash_hit_idx_q;
+  logic stash_free;
+  logic stash_set;
+  logic stash_clear;
+  logic [CountW-1:0] count_q;
+  logic count_inc;
+  logic count_dec;
+
+  slots_t cand_slot_q;
+  logic [NumWays-1:0] cand_full_q;
+  slots_t read_slot_q;
+  slots_t read_slot_d;
+  logic [NumWays-1:0][EntryCodeW-1:0] raw_q;
+  lgs_exact_entry_t [NumWays-1:0] dec_entry;
+  logic [NumWays-1:0] dec_sbe;
+  logic [NumWays-1:0] dec_dbe;
+  lgs_exact_entry_t [NumWays-1:0] entry_q;
+  logic [NumWays-1:0] sbe_q;
+  logic [NumWays-1:0] dbe_q;
+  logic [NumWays-1:0] report_q;
+  logic [NumWays-1:0] report_d;
+
+  lgs_exact_fields_t [NumWays-1:0] fields;
+  logic [NumWays-1:0][ExactKeyW-1:0] hash_key;
+
+  logic [NumWays-1:0] key_hit;
+  logic [NumWays-1:0] cand_bad;
+  logic [NumWays-1:0] opt_bad;
+  logic [WayW-1:0] hit_way;
+  logic [WayW-1:0] empty_way;
+  logic [WayW-1:0] bad_way;
+  logic [WayW-1:0] opt_bad_way;
+  logic [WayW-1:0] report_way;
+
+  logic first;
+  logic [WayW-1:0] first_way;
+  logic start;
+  logic [NumWays-1:0] opt_valid;
+  logic found;
+  logic dead;
+  logic [NumWays-1:0] next_re;
+  slots_t next_slot;
+  logic [MovesW-1:0] moves;
+  logic [MovesW-1:0] level;
+  logic [PathSlots-1:0][WayW-1:0] path_way;
+  logic [PathSlots-1:0][IdxW-1:0] path_slot;
+  lgs_exact_entry_t [MaxMoves-1:0] path_entry;
+  logic [MovesW-1:0] step_q;
+  logic [MovesW-1:0] step_d;
+
+  lgs_exact_entry_t [NumWays-1:0] wr_entry;
+  lgs_exact_err_t err_d;
+  lgs_exact_err_t err_q;
+
+  function automatic logic [WayW-1:0] lowest(logic [NumWays-1:0] mask);
+    logic [WayW-1:0] way;
+    way = '0;
+    for (int w = NumWays - 1; w >= 0; w--) begin
+      if (mask[w]) way = WayW'(w);
+    end
+    return way;
+  endfunction
+
+  assign accept = state_q == EngIdle && tbl_req_valid_i;
+  assign scrub_take = state_q == EngIdle && !tbl_req_valid_i && scrub_pend_q;
+
+  assign new_entry.valid  = 1'b1;
+  assign new_entry.key    = req_q.key;
+  assign new_entry.action = req_q.action;
+  assign new_entry.data   = req_q.data;
+
+  // key hashes, way 0 also serving the request key in EngHash
+  for (genvar w = 0; w < NumWays; w++) begin : g_hash
+    assign hash_key[w] = (w == 0 && state_q == EngHash) ? req_q.key : entry_q[w].key;
+
+    lgs_exact_hash u_hash (
+        .key_i   (hash_key[w]),
+        .term_a_i(term_a),
+        .term_b_i(term_b),
+        .fields_o(fields[w])
+    );
+  end
+
+  assign seed_write = accept && tbl_req_i.op == TblSeed && count_q == '0;
+
+  lgs_exact_seed u_seed (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .write_i (seed_write),
+      .seed_a_i(tbl_req_i.key[31:0]),
+      .seed_b_i(tbl_req_i.key[63:32]),
+      .seed_a_o(seed_a_o),
+      .seed_b_o(seed_b_o),
+      .term_a_o(term_a),
+      .term_b_o(term_b)
+  );
+
+  // read data and correction
+  for (genvar w = 0; w < NumWays; w++) begin : g_dec
+    lgs_secded_dec #(
+        .DATA_W(EntryW)
+    ) u_dec (
+        .code_i(raw_q[w]),
+        .data_o(dec_entry[w]),
+        .sbe_o (dec_sbe[w]),
+        .dbe_o (dec_dbe[w])
+    );
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == EngData) begin
+      raw_q <= b_rdata_i;
+    end
+    if (state_q == EngDecode) begin
+      entry_q <= dec_entry;
+      sbe_q   <= dec_sbe;
+      dbe_q   <= dec_dbe;
+    end
+  end
+
+  // candidate checks
+  always_comb begin
+    for (int w = 0; w < NumWays; w++) begin
+      key_hit[w]  = cand_full_q[w] && !dbe_q[w] && entry_q[w].valid && entry_q[w].key == req_q.key;
+      cand_bad[w] = cand_full_q[w] && dbe_q[w];
+      opt_bad[w]  = opt_valid[w] && dbe_q[w];
+    end
+    hit_way     = lowest(key_hit);
+    empty_way   = lowest(~cand_full_q);
+    bad_way     = lowest(cand_bad);
+    opt_bad_way = lowest(opt_bad);
+    report_way  = lowest(report_q);
+  end
+
+  lgs_exact_stash u_stash (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .key_i      (req_q.key),
+      .match_o    (stash_match),
+      .match_idx_o(stash_match_idx),
+      .free_o     (stash_free),
+      .set_i      (stash_set),
+      .entry_i    (new_entry),
+      .clear_i    (stash_clear),
+      .clear_idx_i(stash_hit_idx_q),
+      .stash_o    (stash_o)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == EngHash) begin
+      stash_hit_q     <= stash_match;
+      stash_hit_idx_q <= stash_match_idx;
+      for (int w = 0; w < NumWays; w++) begin
+        cand_slot_q[w] <= fields[0][w][IdxW-1:0];
+      end
+    end
+    if (state_q == EngRead) begin
+      for (int w = 0; w < NumWays; w++) begin
+        cand_full_q[w] <= mirror_q[w][cand_slot_q[w]];
+      end
+    end
+  end
+
+  // sequencer
+  always_comb begin
+    state_d     = state_q;
+    flow_d      = flow_q;
+    step_d      = step_q;
+    read_slot_d = read_slot_q;
+    report_d    = report_q;
+    rsp_d       = '0;
+    err_d       = '0;
+    first       = 1'b0;
+    first_way   = '0;
+    start       = 1'b0;
+    stash_set   = 1'b0;
+    stash_clear = 1'b0;
+    count_inc   = 1'b0;
+    count_dec   = 1'b0;
+
+    unique case (state_q)
+      EngSweep: begin
+        if (sweep_q == IdxW'(DEPTH - 1)) state_d = EngIdle;
+      end
+
+      EngIdle: begin
+        if (accept) begin
+          unique case (tbl_req_i.op)
+            TblInsert, TblDelete: state_d = EngHash;
+            TblSeed: begin
+              rsp_d.valid  = 1'b1;
+              rsp_d.status = (count_q == '0) ? StOk : StLocked;
+            end
+            default: begin
+              rsp_d.valid  = 1'b1;
+              rsp_d.status = StBadOpcode;
+            end
+          endcase
+        end else if (scrub_take) begin
+          read_slot_d = {NumWays{scrub_slot_q}};
+          flow_d      = FlowScrub;
+          state_d     = EngData;
+        end
+      end
+
+      EngHash: begin
+        state_d = EngRead;
+      end
+
+      EngRead: begin
+        read_slot_d = cand_slot_q;
+        flow_d      = FlowCand;
+        state_d     = EngData;
+      end
+
+      EngData: begin
+        state_d = EngDecode;
+      end
+
+      EngDecode: begin
+        unique case (flow_q)
+          FlowCand: state_d = EngCheck;
+          FlowWalk: state_d = EngHashOpt;
+          default:  state_d = EngScrubFix;
+        endcase
+      end
+
+      EngCheck: begin
+        rsp_d.status = StOk;
+        if (req_q.op == TblDelete) begin
+          if (stash_hit_q) begin
+            stash_clear = 1'b1;
+            count_dec   = 1'b1;
+            rsp_d.valid = 1'b1;
+            state_d     = EngIdle;
+          end else if (|key_hit) begin
+            first     = 1'b1;
+            first_way = hit_way;
+            step_d    = '0;
+            state_d   = EngWrite;
+          end else if (|cand_bad) begin
+            rsp_d.valid = 1'b1;
+            rsp_d.status = StEccError;
+            err_d = '{
+                valid: 1'b1,
+                dbe: 1'b1,
+                way: bad_way,
+                slot: MaxSlotW'(cand_slot_q[bad_way])
+            };
+            state_d = EngIdle;
+          end else begin
+            rsp_d.valid  = 1'b1;
+            rsp_d.status = StMissing;
+            state_d      = EngIdle;
+          end
+        end else if (stash_hit_q || |key_hit) begin
+          rsp_d.valid  = 1'b1;
+          rsp_d.status = StDup;
+          state_d      = EngIdle;
+        end else if (|cand_bad) begin
+          rsp_d.valid = 1'b1;
+          rsp_d.status = StEccError;
+          err_d = '{
+              valid: 1'b1,
+              dbe: 1'b1,
+              way: bad_way,
+              slot: MaxSlotW'(cand_slot_q[bad_way])
+          };
+          state_d = EngIdle;
+        end else if (!(&cand_full_q)) begin
+          first     = 1'b1;
+          first_way = empty_way;
+          step_d    = '0;
+          state_d   = EngWrite;
+        end else begin
+          start   = 1'b1;
+          state_d = EngMirror;
+        end
+      end
+
+      EngHashOpt: begin
+        if (|opt_bad) begin
+          rsp_d.valid = 1'b1;
+          rsp_d.status = StEccError;
+          err_d = '{
+              valid: 1'b1,
+              dbe: 1'b1,
+              way: opt_bad_way,
+              slot: MaxSlotW'(read_slot_q[opt_bad_way])
+          };
+          state_d = EngIdle;
+        end else begin
+          state_d = EngMirror;
+        end
+      end
+
+      EngMirror: begin
+        state_d = EngChoose;
+      end
+
+      EngChoose: begin
+        if (found) begin
+          step_d  = level;
+          state_d = EngWrite;
+        end else if (dead) begin
+          rsp_d.valid  = 1'b1;
+          rsp_d.status = stash_free ? StOk : StFull;
+          stash_set    = stash_free;
+          count_inc    = stash_free;
+          state_d      = EngIdle;
+        end else begin
+          read_slot_d = next_slot;
+          flow_d      = FlowWalk;
+          state_d     = EngData;
+        end
+      end
+
+      EngWrite: begin
+        step_d = step_q - 1'b1;
+        if (step_q == '0) begin
+          rsp_d.valid  = 1'b1;
+          rsp_d.status = StOk;
+          rsp_d.moves  = (req_q.op == TblInsert) ? moves : '0;
+          count_inc    = req_q.op == TblInsert;
+          count_dec    = req_q.op == TblDelete;
+          state_d      = EngIdle;
+        end
+      end
+
+      EngScrubFix: begin
+        report_d = sbe_q | dbe_q;
+        state_d  = (sbe_q | dbe_q) != '0 ? EngScrubReport : EngIdle;
+      end
+
+      EngScrubReport: begin
+        err_d = '{
+            valid: 1'b1,
+            dbe: dbe_q[report_way],
+            way: report_way,
+            slot: MaxSlotW'(read_slot_q[report_way])
+        };
+        report_d[report_way] = 1'b0;
+        if ((report_q & ~(NumWays'(1) << report_way)) == '0) state_d = EngIdle;
+      end
+
+      default: state_d = EngIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= EngSweep;
+      flow_q      <= FlowCand;
+      sweep_q     <= '0;
+      init_done_q <= 1'b0;
+      step_q      <= '0;
+      report_q    <= '0;
+      rsp_q       <= '0;
+      err_q       <= '0;
+    end else begin
+      state_q  <= state_d;
+      flow_q   <= flow_d;
+      step_q   <= step_d;
+      report_q <= report_d;
+      rsp_q    <= rsp_d;
+      err_q    <= err_d;
+      if (state_q == EngSweep) begin
+        sweep_q <= sweep_q + 1'b1;
+        if (sweep_q == IdxW'(DEPTH - 1)) init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      req_q <= tbl_req_i;
+    end
+    read_slot_q <= read_slot_d;
+  end
+
+  // pending scrub step, a second request while one waits is dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_pend_q <= 1'b0;
+      scrub_slot_q <= '0;
+    end else if (scrub_valid_i && init_done_q && (!scrub_pend_q || scrub_take)) begin
+      scrub_pend_q <= 1'b1;
+      scrub_slot_q <= scrub_index_i[IdxW-1:0];
+    end else if (scrub_take) begin
+      scrub_pend_q <= 1'b0;
+    end
+  end
+
+  // path search
+  lgs_exact_path #(
+      .DEPTH(DEPTH)
+  ) u_path (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mirror_i     (mirror_q),
+      .entry_i      (entry_q),
+      .fields_i     (fields),
+      .first_i      (first),
+      .first_way_i  (first_way),
+      .first_slot_i (cand_slot_q[first_way]),
+      .start_i      (start),
+      .cand_slot_i  (cand_slot_q),
+      .hash_i       (state_q == EngHashOpt && !(|opt_bad)),
+      .mirror_step_i(state_q == EngMirror),
+      .choose_i     (state_q == EngChoose),
+      .opt_valid_o  (opt_valid),
+      .found_o      (found),
+      .dead_o       (dead),
+      .next_re_o    (next_re),
+      .next_slot_o  (next_slot),
+      .level_o      (level),
+      .exec_i       (state_q == EngWrite),
+      .moves_o      (moves),
+      .path_way_o   (path_way),
+      .path_slot_o  (path_slot),
+      .path_entry_o (path_entry)
+  );
+
+  // port b
+  always_comb begin
+    b_req_o     = '0;
+    b_we_o      = '0;
+    b_addr_o    = read_slot_q;
+    wr_entry    = '0;
+    mirror_we   = 1'b0;
+    mirror_way  = path_way[step_q];
+    mirror_slot = path_slot[step_q];
+    mirror_val  = req_q.op == TblInsert;
+
+    unique case (state_q)
+      EngSweep: begin
+        b_req_o  = '1;
+        b_we_o   = '1;
+        b_addr_o = {NumWays{sweep_q}};
+      end
+
+      EngIdle: begin
+        if (scrub_take) begin
+          b_req_o  = '1;
+          b_addr_o = {NumWays{scrub_slot_q}};
+        end
+      end
+
+      EngRead: begin
+        b_req_o  = '1;
+        b_addr_o = cand_slot_q;
+      end
+
+      EngChoose: begin
+        if (!found && !dead) begin
+          b_req_o  = next_re;
+          b_addr_o = next_slot;
+        end
+      end
+
+      // the path is written from its empty end, so a moved key is in its new
+      // slot before the next write reuses its old one
+      EngWrite: begin
+        mirror_we                  = 1'b1;
+        b_req_o[path_way[step_q]]  = 1'b1;
+        b_we_o[path_way[step_q]]   = 1'b1;
+        b_addr_o[path_way[step_q]] = path_slot[step_q];
+        if (step_q != '0) begin
+          wr_entry[path_way[step_q]] = path_entry[step_q-1];
+        end else if (req_q.op == TblInsert) begin
+          wr_entry[path_way[0]] = new_entry;
+        end
+      end
+
+      EngScrubFix: begin
+        b_req_o  = sbe_q;
+        b_we_o   = sbe_q;
+        wr_entry = entry_q;
+      end
+
+      default: ;
+    endcase
+  end
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_enc
+    lgs_secded_enc #(
+        .DATA_W(EntryW)
+    ) u_enc (
+        .data_i(wr_entry[w]),
+        .code_o(b_wdata_o[w])
+    );
+  end
+
+  // valid mirror
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int w = 0; w < NumWays; w++) begin
+        mirror_q[w] <= '0;
+      end
+    end else if (mirror_we) begin
+      mirror_q[mirror_way][mirror_slot] <= mirror_val;
+    end
+  end
+
+  // occupancy, which locks the seeds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (count_inc) begin
+      count_q <= count_q + 1'b1;
+    end else if (count_dec) begin
+      count_q <= count_q - 1'b1;
+    end
+  end
+
+  assign tbl_req_ready_o = state_q == EngIdle;
+  assign tbl_rsp_o       = rsp_q;
+  assign err_o           = err_q;
+  assign init_done_o     = init_done_q;
+
+`ifndef SYNTHESIS
+  logic [NumWays-1:0] entry_valid;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_valid
+    assign entry_valid[w] = entry_q[w].valid;
+  end
+`endif
+
+`ifndef SYNTHESIS
+  // the simulator can evaluate a clock edge at time zero on random state,
+  // before reset is applied, so the checks start after the first edge
+  bit armed;
+
+  initial armed = 1'b0;
+
+  always @(posedge clk_i) armed <= 1'b1;
+`endif
+
+  `LGS_ASSERT_INIT(EngDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
+  `LGS_ASSERT_KNOWN(EngStateKnown_A, state_q, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(ReqKnown_A, tbl_req_valid_i |-> !$isunknown(tbl_req_i), clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(ReadyAfterSweep_A, tbl_req_ready_o |-> init_done_o, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT_NEVER(CountOverflow_A,
+                    count_inc && count_q == CountW'(NumWays * DEPTH + StashEntries), clk_i,
+                    !rst_ni || !armed)
+  `LGS_ASSERT_NEVER(CountUnderflow_A, count_dec && count_q == '0, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(MirrorAgrees_A,
+              state_q == EngCheck |-> (entry_valid & ~dbe_q) == (cand_full_q & ~dbe_q), clk_i,
+              !rst_ni || !armed)
+  `LGS_ASSERT(VictimValid_A, state_q == EngHashOpt |-> (opt_valid & ~dbe_q & ~entry_valid) == '0,
+              clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(OneWritePerMove_A, state_q == EngWrite |-> $countones(b_we_o) == 1, clk_i,
+              !rst_ni || !armed)
+  `LGS_ASSERT(RspPulse_A, tbl_rsp_o.valid |=> !tbl_rsp_o.valid || $past(accept), clk_i,
+              !rst_ni || !armed)
+
+  `LGS_COVER(LongPath_C, state_q == EngChoose && found && level == MovesW'(MaxMoves), clk_i,
+             !rst_ni)
+  `LGS_COVER(StashInsert_C, state_q == EngChoose && dead && stash_free, clk_i, !rst_ni)
+  `LGS_COVER(Full_C, tbl_rsp_o.valid && tbl_rsp_o.status == StFull, clk_i, !rst_ni)
+  `LGS_COVER(VictimEcc_C, state_q == EngHashOpt && |opt_bad, clk_i, !rst_ni)
+  `LGS_COVER(ScrubFourWays_C, state_q == EngScrubFix && &(sbe_q | dbe_q), clk_i, !rst_ni)
+  `LGS_COVER(ScrubDropped_C, scrub_valid_i && scrub_pend_q && !scrub_take, clk_i, !rst_ni)
+
+endmodule
