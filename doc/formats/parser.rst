@@ -1,0 +1,410 @@
+Parser
+~~~~~~
+
+The parser turns every admitted frame into one slot of the pipeline. A frame
+is parsed from a window that holds its first ``min(frame_len, 256)`` bytes,
+which is the parse limit ``LIMIT``. Parsing is a walk over a parse graph held
+in a 128-entry TCAM. Each step looks up the TCAM with the current state and a
+lookahead taken from the window at the cursor, and the winning entry extracts
+header bytes into the PHV, moves the cursor and names the next state. A frame
+leaves the parser as a packet (``SlotPkt``), a drop token (``SlotDrop``) or a
+punt to the CPU port (``SlotPunt``).
+
+The parser keeps one active copy of its three targets. Configuration beats
+write a shadow copy, and a commit copies the shadow into the active copy while
+no frame is inside the parser (see `Commit`_). Every frame is therefore parsed
+with exactly one configuration, and its slot carries the epoch bit that was
+current when it was admitted.
+
+Parse step
+^^^^^^^^^^
+
+A frame starts with state ``init_state``, cursor 0, lookahead offsets
+``init_off0`` and ``init_off1`` from the global entry, no header marked valid,
+all four stack depths at zero and a step count of zero.
+
+A step with state ``S``, cursor ``C`` and lookahead offsets ``O0`` and ``O1``
+performs the following, in order.
+
+1. The positions ``P0 = C + O0`` and ``P1 = C + O1`` are formed. Frame byte
+   ``x`` reads as its value when ``x < LIMIT`` and as zero otherwise. Lookahead
+   piece 0 is the big-endian 16-bit value of bytes ``P0`` and ``P0 + 1``, and
+   piece 1 that of bytes ``P1`` and ``P1 + 1``. Piece ``i`` is truncated when
+   ``Pi + 2 > LIMIT``.
+2. The 40-bit key is ``{S, piece0, piece1}``, so the state is key bits 39:32,
+   piece 0 is bits 31:16 and piece 1 is bits 15:0.
+3. Entry ``i`` matches when it is valid and ``(key XOR value) AND mask`` is
+   zero, where ``value`` and ``mask`` are ``{value_state, value_la}`` and
+   ``{mask_state, mask_la}``. The matching entry with the lowest index wins.
+4. The checks of `Errors`_ are made in the order of its table, down to
+   ``PerrStack``. The first one that fails ends the frame with its code, and
+   none of the actions below is applied.
+5. The actions of the winning entry are applied, in the order of
+   `Actions`_. The cursor becomes ``C + SHIFT`` (see `Shift`_), the state
+   becomes ``next_state`` and the offsets become ``next_off0`` and
+   ``next_off1``. The step count is incremented.
+6. When ``accept`` is set, the frame ends without error. Otherwise, when the
+   step count has reached 32, the frame ends with ``PerrBudget``. Otherwise
+   the next step follows.
+
+A frame whose 32nd step reaches an accepting entry therefore ends without
+error, and no frame takes a 33rd step. Cursor and positions are plain
+integers and never wrap. The cursor can never exceed ``LIMIT`` (see
+`Errors`_), and ``payload_off`` is the cursor when the frame ends.
+
+Shift
+^^^^^
+
+When ``shift_len`` is clear, ``SHIFT`` is ``shift``. When it is set, the shift
+comes from a length field of the lookahead. The field is
+``(lookahead >> len_pos) AND (2^W - 1)`` with ``W = len_width_m1 + 1`` and
+``lookahead = {piece0, piece1}`` (32 bits, bits above bit 31 read as zero),
+and ``SHIFT = (field << len_scale) + shift``. Examples:
+
+* IPv4, lookahead piece 0 at offset 0: ``len_pos`` 24, ``len_width_m1`` 3,
+  ``len_scale`` 2, ``shift`` 0, ``len_min`` 5.
+* TCP, piece 0 at offset 12: ``len_pos`` 28, ``len_width_m1`` 3,
+  ``len_scale`` 2, ``shift`` 0, ``len_min`` 5.
+* IPv6 extension header, piece 0 at offset 0: ``len_pos`` 16,
+  ``len_width_m1`` 7, ``len_scale`` 3, ``shift`` 8, ``len_min`` 0.
+
+Stacks
+^^^^^^
+
+The parser keeps four stack depth counters per frame. An entry with
+``stack_en`` set uses counter ``stack_id``, whose value at the start of the
+step is the depth ``D``. For an entry without ``stack_en``, ``D`` is zero. The
+depth offsets the entry's destinations:
+
+* the run extract is written from image byte ``run_dst + D * stack_stride``,
+* each field extract goes to container index ``(idx + D) mod 64`` of its
+  class,
+* each header id marked valid is ``(id + D) mod 64``.
+
+After the step the counter is incremented. A stack reserves ``stack_max``
+consecutive slots, container indices and header ids, and a step that finds
+``D >= stack_max`` fails with ``PerrStack``.
+
+Actions
+^^^^^^^
+
+The actions of one step are applied in this order, so a later write to an
+image byte or container wins.
+
+1. Run extract. Bytes ``C + run_off`` to ``C + run_off + N - 1`` with
+   ``N = min(run_len, 64)`` are copied to image bytes starting at the
+   destination of `Stacks`_. Image bytes beyond 255 are not written. A
+   ``run_len`` of zero extracts nothing.
+2. Field extracts 0 to 3, each when its ``en`` bit is set. The value is the
+   big-endian number made of ``B`` bytes from ``C + off``, with ``B`` = 1, 2
+   and 4 for ``size`` codes 0, 1 and 2 (code 3 reads 4 bytes). It is written
+   right-aligned into container ``dst`` (an ``lgs_cnt_id_t``, class in bits
+   7:6 and index in 5:0, offset as in `Stacks`_). A value wider than the
+   container keeps its low-order bits, and a narrower one is zero-extended.
+   A W container is image bytes ``4 idx`` to ``4 idx + 3``, most significant
+   byte first. A class code of 3 writes nothing.
+3. Header marks 0 and 1, each when its ``en`` bit is set, set
+   ``hdr_valid[(id + D) mod 64]``.
+4. Checksum role (see `Checksum bookkeeping`_).
+5. Stack counter increment.
+
+Bytes skipped by a shift and not extracted are never emitted again.
+
+Checksum bookkeeping
+^^^^^^^^^^^^^^^^^^^^
+
+The slot carries ``meta.csum`` for the deparser. The parser keeps an address
+sum and a port sum per frame, both starting at zero, and all sums are 16-bit
+one's-complement sums of big-endian 16-bit words from the frame (the running
+total ``t`` is reduced after each addition by ``t = (t AND 0xffff) + (t >>
+16)`` until it fits in 16 bits). ``HDR`` is the run extract destination of the
+step, after the stack offset.
+
+======  ===============  =====================================================
+Code    Role             Effect
+======  ===============  =====================================================
+0       none             no change
+1       ``CsumIpv4``     ``ip_kind = IpV4``, ``ip_off = HDR``, address sum =
+                         sum of bytes ``C + 12`` to ``C + 19``, ``l4_kind =
+                         L4None``, ``l4_off = 0``, port sum = 0
+2       ``CsumIpv6``     ``ip_kind = IpV6``, ``ip_off = HDR``, address sum =
+                         sum of bytes ``C + 8`` to ``C + 39``, ``l4_kind =
+                         L4None``, ``l4_off = 0``, port sum = 0
+3       ``CsumTcp``      ``l4_kind = L4Tcp``, ``l4_off = HDR``, port sum = sum
+                         of bytes ``C`` to ``C + 3``
+4       ``CsumUdp``      ``l4_kind = L4Udp``, ``l4_off = HDR``, port sum = sum
+                         of bytes ``C`` to ``C + 3``
+5 to 7  reserved         no change
+======  ===============  =====================================================
+
+``ip_off`` and ``l4_off`` keep the low 8 bits of ``HDR``. When the frame ends,
+``meta.csum.l4_sum`` is the one's-complement sum of the address sum and the
+port sum. An inner IP header therefore replaces the outer one, and the
+deparser updates the checksum of the innermost L4 header.
+
+Errors
+^^^^^^
+
+The checks of a step are made in this order, and the first that fails ends the
+frame with its code.
+
+================  ============================================================
+Code              Condition
+================  ============================================================
+``PerrMiss``      no entry matches
+``PerrTrunc``     any of: a truncated piece with a bit that the entry uses
+                  (a set bit of ``mask_la``, or with ``shift_len`` a bit of the
+                  length field); ``run_len`` nonzero and ``C + run_off + N >
+                  LIMIT``; an enabled field extract with ``C + off + B >
+                  LIMIT``; ``lc_en`` and ``C + lc_off + 2 > LIMIT``; a
+                  checksum role whose bytes of `Checksum bookkeeping`_ reach
+                  past ``LIMIT - 1``; ``C + SHIFT > LIMIT``
+``PerrLenMin``    ``shift_len`` and ``field < len_min``
+``PerrLenMatch``  ``lc_en`` and ``C + lc_add + L > frame_len``, where ``L`` is
+                  the big-endian 16-bit value of bytes ``C + lc_off`` and
+                  ``C + lc_off + 1``
+``PerrStack``     ``stack_en`` and ``D >= stack_max``
+``PerrBudget``    the 32nd step passes every check above and does not accept
+================  ============================================================
+
+The length check covers the IPv4 total length (``lc_off`` 2, ``lc_add`` 0) and
+the IPv6 payload length (``lc_off`` 4, ``lc_add`` 40). ``PerrBudget`` is the
+only error after which the actions of the failing step stay applied. For it,
+``payload_off`` is the cursor after that step, and for every other code the
+cursor before the failing step.
+
+Error policy
+^^^^^^^^^^^^
+
+The policy applied to an erroring frame is the policy entry of the state ``S``
+of the failing step. The error code is written to ``meta.perr`` and to the
+parse error container in every case.
+
+============  =====================  =========================================
+Policy        Slot kind              Contents
+============  =====================  =========================================
+drop (0)      ``SlotDrop``           as parsed up to the failing step
+continue (1)  ``SlotPkt``            headers and containers extracted so far
+CPU (2)       ``SlotPunt``           as parsed up to the failing step
+3             ``SlotDrop``           reserved, acts as drop
+============  =====================  =========================================
+
+Every frame that leaves with an error code other than ``PerrNone`` pulses
+``perr_evt_o`` once, in the cycle its slot appears on ``slot_o``, with the code
+and the policy applied.
+
+Parse entry
+^^^^^^^^^^^
+
+``CfgParseEntry`` has 128 entries (``INDEX`` 0 to 127) of three chunks. Chunk
+``c`` carries entry bits ``96c + 95`` to ``96c``. Offsets are bytes from the
+cursor of the step, before its shift. The next lookahead offsets are taken
+from the new cursor.
+
+=========  ===================  ==============================================
+Bits       Field                Meaning
+=========  ===================  ==============================================
+0          ``valid``            entry takes part in the lookup
+8:1        ``value_state``      state to match
+16:9       ``mask_state``       state bits compared
+48:17      ``value_la``         lookahead to match
+80:49      ``mask_la``          lookahead bits compared
+81         ``accept``           frame ends without error after this step
+89:82      ``next_state``       state of the next step
+97:90      ``next_off0``        offset of lookahead piece 0 of the next step
+105:98     ``next_off1``        offset of lookahead piece 1 of the next step
+106        ``shift_len``        shift from a length field
+114:107    ``shift``            fixed shift, or the addend with ``shift_len``
+119:115    ``len_pos``          bit position of the length field's LSB
+123:120    ``len_width_m1``     width of the length field minus one
+125:124    ``len_scale``        left shift of the length field
+133:126    ``len_min``          smallest allowed length field
+134        ``lc_en``            length check enabled
+142:135    ``lc_off``           offset of the 16-bit total-length field
+150:143    ``lc_add``           bytes added to the total-length field
+158:151    ``run_off``          offset of the run extract
+165:159    ``run_len``          bytes of the run extract, 0 to 64
+173:166    ``run_dst``          first image byte of the run extract
+174        ``stack_en``         the entry uses a stack counter
+176:175    ``stack_id``         stack counter
+184:177    ``stack_stride``     image bytes between stack slots
+188:185    ``stack_max``        slots of the stack
+191:189    ``csum``             checksum role
+198:192    ``mark[0]``          header mark 0: ``id`` in 197:192, ``en`` in 198
+205:199    ``mark[1]``          header mark 1, same layout
+224:206    ``fx[0]``            field extract 0 (see below)
+243:225    ``fx[1]``            field extract 1
+262:244    ``fx[2]``            field extract 2
+281:263    ``fx[3]``            field extract 3
+287:282    reserved             written as zero and ignored
+=========  ===================  ==============================================
+
+A field extract is 19 bits. From its least significant bit, ``dst`` takes 8
+bits (index 5:0, class 7:6), ``size`` 2 bits, ``off`` 8 bits and ``en`` 1
+bit.
+
+Policy entry
+^^^^^^^^^^^^
+
+``CfgParsePolicy`` has 256 entries (``INDEX`` = state, 0 to 255) of one chunk.
+Bits 1:0 hold the policy and bits 95:2 are reserved.
+
+Global entry
+^^^^^^^^^^^^
+
+``CfgParseGlobal`` has one entry (``INDEX`` 0) of one chunk.
+
+=======  ================  ===================================================
+Bits     Field             Meaning
+=======  ================  ===================================================
+7:0      ``init_state``    state of the first step
+15:8     ``init_off0``     offset of lookahead piece 0 of the first step
+23:16    ``init_off1``     offset of lookahead piece 1 of the first step
+29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 32
+35:30    ``share[1]``      same for port 1
+41:36    ``share[2]``      same for port 2
+47:42    ``share[3]``      same for port 3
+95:48    reserved          written as zero and ignored
+=======  ================  ===================================================
+
+Reset sets every share to 16 and every other field of the global entry, every
+policy (drop) and every TCAM entry (invalid) to zero, in both the shadow and
+the active copy. A share of zero stops admission from its port. Beats with an
+index or chunk outside the ranges above are ignored.
+
+PHV contents
+^^^^^^^^^^^^
+
+Every container and header valid bit of a frame starts at zero. After the last
+step the parser writes the intrinsic metadata containers, which therefore win
+over any field extract that names them.
+
+==========  ======================  ==========================================
+Container   Name                    Value
+==========  ======================  ==========================================
+B0          ``CntIngressPort``      ingress port
+B1          ``CntParseError``       ``meta.perr``
+B2          ``CntEgressPort``       ingress port
+B3          ``CntEgressQueue``      0
+B4          ``CntEgressFlags``      0
+B5          ``CntMirrorSession``    0
+H0          ``CntFrameLen``         ``frame_len``
+H1          ``CntIngressTimeLo``    ``ts_ingress`` bits 15:0
+H2          ``CntIngressTimeHi``    ``ts_ingress`` bits 31:16
+==========  ======================  ==========================================
+
+The slot metadata of a frame is listed below. ``meta.ctrl`` is zero.
+
+=================  ===========================================================
+Field              Value
+=================  ===========================================================
+``kind``           ``SlotPkt``, or from the policy of `Error policy`_
+``epoch``          ``epoch_i`` in the cycle of admission
+``port``           ingress port
+``hdr_valid``      header marks applied
+``perr``           error code, ``PerrNone`` when the frame was accepted
+``payload_off``    cursor when the frame ended
+``frame_len``      frame length from the descriptor
+``buf_ptr``        buffer word of the frame from the descriptor
+``ts_ingress``     cycle counter in the cycle of admission
+``ts_pipe``        cycle counter in the cycle before the slot is on ``slot_o``
+``csum``           `Checksum bookkeeping`_
+=================  ===========================================================
+
+Both time stamps come from one free-running 32-bit cycle counter that starts
+at zero after reset. Every slot on ``slot_o``, whatever its kind, carries a
+``ts_pipe`` above that of the slot before it.
+
+Admission
+^^^^^^^^^
+
+The parser has 32 contexts, four in each of eight engines. A context holds the
+window, the PHV being built and the finished slot. It is taken when a frame is
+admitted and freed when the output arbiter chooses the slot of that frame. The
+slot is read from the context in the next cycle, which is also the earliest
+cycle in which a new frame can be admitted into it.
+
+In each cycle the dispatcher admits at most one frame. A port is eligible when
+all of the following hold:
+
+* ``enable_i`` is asserted and no commit has paused admission,
+* its descriptor FIFO is not empty (``desc_valid_i``),
+* it holds a lane credit,
+* a context is free and the port holds fewer contexts than its share,
+* it did not have a frame admitted in the previous cycle.
+
+The eligible ports are served round-robin. Admission pops the descriptor
+(``desc_pop_o``), takes a credit, takes a context in the engine that has the
+fewest contexts in use, stamps ``ts_ingress`` and the epoch, assigns the next
+sequence number of the port and pulses ``admit_valid_o`` with ``admit_bank_o``
+set to the epoch bit. Each port starts with 64 credits and gets one back for
+each ``credit_return_i`` pulse.
+
+The window is fetched over the port's fetch interface as buffer words
+``buf_ptr`` to ``buf_ptr + ceil(LIMIT / 64) - 1`` (modulo 512), in that
+order. A request is held until it is granted. The first step of the frame
+waits until every word of its window has arrived.
+
+Output order
+^^^^^^^^^^^^
+
+Engines finish frames out of order. The output arbiter releases the slots of
+one port in their order of admission, places at most one slot on ``slot_o``
+per cycle and never places slots of one port in two consecutive cycles. Among
+ports with a releasable slot it serves round-robin. The sequence of slots on
+``slot_o`` is the pipeline order of the block.
+
+A control or scrub request on ``ctrl_req_*`` is accepted in the cycle it is
+presented (``ctrl_req_ready_o`` is asserted from the second cycle after reset
+on) and appears on ``slot_o`` in the next cycle but one, ahead of any
+packet that has not been selected yet. Its slot is built as follows:
+``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl`` otherwise,
+``meta.ctrl`` holds the request's stage, op, array, clear and index with
+``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0), and
+every other field except ``ts_pipe`` is zero.
+
+Commit
+^^^^^^
+
+A ``commit_i.load`` pulse pauses admission and asserts ``commit_busy_o`` from
+the next cycle. In the first cycle with ``commit_busy_o`` asserted and no
+context in use, the shadow copy of all three targets is copied into the active
+copy, and ``commit_busy_o`` is deasserted in the cycle after. A frame admitted
+in the cycle of the load pulse is parsed with the old configuration.
+Admission resumes in the cycle after ``commit_i.switch_epoch``, so the first
+frame parsed with the new configuration carries the new epoch bit.
+Configuration beats may arrive at any time and change the shadow copy only.
+
+Capacity and latency
+^^^^^^^^^^^^^^^^^^^^
+
+A parse step takes two cycles. In the first the lookahead is read from the
+window and compared with every TCAM entry. In the second the match vector is
+priority encoded, the entry is read, and the next state and cursor are written
+back. The checks of `Errors`_ other than ``PerrMiss`` and ``PerrBudget`` are
+made in the cycle after, which is early enough to discard the next step of
+the frame before it writes anything. An engine interleaves the steps of at
+least two frames, so it completes one step per cycle whenever two of its
+contexts are ready. The eight
+engines give eight steps per cycle, so frames of eight steps can be parsed at
+one per cycle, and a frame that runs to the 32-step budget costs the parse time
+of four such frames. The run and field extracts, the checksum sums and the PHV
+writes follow in a pipeline of four more cycles that does not hold up the next
+step.
+
+When no other frame competes, the slot of a 64-byte frame of eight steps is on
+``slot_o`` 25 cycles after the cycle in which its descriptor was popped. This
+is made of 4 cycles for the window fetch, 16 for the steps, 4 for the extract
+pipeline and 1 for the output arbiter.
+
+The unit testbench measured the following.
+
+===============================================  ============================
+Case                                             Result
+===============================================  ============================
+Lone 64-byte frame of 8 steps                    25 cycles, pop to ``slot_o``
+2,400 such frames on four ports, back to back    0.9963 slots per cycle
+Same run, without the first and last 200 slots   1.0000 slots per cycle
+Same run, engine steps                           7.98 steps per cycle
+Same run, latency                                25 to 37 cycles, mean 32.9
+===============================================  ============================

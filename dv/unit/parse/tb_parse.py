@@ -1,0 +1,408 @@
+import random
+
+import cocotb
+from cocotb.triggers import FallingEdge
+from scapy.contrib.mpls import MPLS
+from scapy.layers.inet import IP, TCP, UDP, IPOption_NOP
+from scapy.layers.inet6 import IPv6
+from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
+from scapy.layers.vxlan import VXLAN
+from scapy.packet import Raw
+
+import parse_graphs as g
+from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
+from parse_model import (PERR_BUDGET, PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_NONE,
+                         PERR_STACK, PERR_TRUNC, POLICY_CONTINUE, POLICY_CPU, POLICY_DROP,
+                         SLOT_DROP, SLOT_PUNT)
+
+MIN_FRAME = 60
+
+
+def pad(pkt, length=MIN_FRAME):
+    data = bytes(pkt)
+    return data + bytes(max(0, length - len(data)))
+
+
+def payload(rng, n):
+    return Raw(bytes(rng.getrandbits(8) for _ in range(n)))
+
+
+def good_frames(rng):
+    """One of every well-formed stack of the standard graph."""
+    mac = dict(dst="02:00:00:00:00:01", src="02:00:00:00:00:02")
+    ip = dict(src=f"10.0.{rng.randrange(256)}.{rng.randrange(256)}", dst="192.168.1.7",
+              ttl=rng.randrange(1, 255))
+    ip6 = dict(src="2001:db8::1", dst=f"2001:db8::{rng.randrange(1, 65535):x}")
+    sport = rng.randrange(1024, 65535)
+    n = rng.randrange(0, 200)
+    tcp = TCP(sport=sport, dport=80, flags="S")
+    udp = UDP(sport=sport, dport=53)
+    stacks = [
+        Ether(**mac, type=0x9000) / payload(rng, 50),
+        Ether(**mac) / IP(**ip) / tcp / payload(rng, n),
+        Ether(**mac) / IP(**ip) / udp / payload(rng, n),
+        Ether(**mac) / IP(**ip, options=[IPOption_NOP()] * 4 * rng.randrange(1, 11)) / tcp,
+        Ether(**mac) / IP(**ip, proto=47) / payload(rng, 30),
+        Ether(**mac) / IPv6(**ip6) / tcp / payload(rng, n),
+        Ether(**mac) / IPv6(**ip6) / udp / payload(rng, n),
+        Ether(**mac) / Dot1Q(vlan=rng.randrange(4096)) / IP(**ip) / tcp,
+        Ether(**mac) / Dot1AD(vlan=100) / Dot1Q(vlan=rng.randrange(4096)) / IP(**ip) / udp,
+        Ether(**mac) / Dot1Q(vlan=5) / IPv6(**ip6) / udp,
+        Ether(**mac) / MPLS(label=rng.randrange(1 << 20), s=1) / IP(**ip) / udp,
+        Ether(**mac) / MPLS(label=16, s=0) / MPLS(label=17, s=0) / MPLS(label=18, s=1)
+        / IP(**ip) / tcp,
+        Ether(**mac) / MPLS(label=16, s=0) / MPLS(label=17, s=0) / MPLS(label=18, s=0)
+        / MPLS(label=19, s=1) / IPv6(**ip6) / udp,
+        Ether(**mac) / Dot1Q(vlan=7) / MPLS(label=99, s=1) / IP(**ip) / tcp,
+        Ether(**mac) / IP(**ip) / UDP(sport=sport, dport=g.VXLAN_PORT)
+        / VXLAN(vni=rng.randrange(1 << 24)) / Ether(**mac) / IP(**ip) / tcp,
+        Ether(**mac) / IP(**ip) / UDP(sport=sport, dport=g.VXLAN_PORT) / VXLAN(vni=7)
+        / Ether(**mac) / IP(**ip) / UDP(sport=99, dport=4000) / payload(rng, n),
+        Ether(**mac) / IP(**ip) / UDP(sport=sport, dport=g.VXLAN_PORT) / VXLAN(vni=8)
+        / Ether(**mac, type=0x86DD) / payload(rng, 40),
+    ]
+    return [pad(s) for s in stacks]
+
+
+def loop_frame(zeros, tail=64):
+    """Ethernet, then `zeros` loop steps, then the accepting byte."""
+    eth = bytes(Ether(dst="02:00:00:00:00:01", src="02:00:00:00:00:02", type=g.ETYPE_LOOP))
+    return pad(eth + bytes(zeros) + b"\xff" + bytes(tail))
+
+
+def error_frames(rng):
+    """Frames for each error code, with the code the model must give."""
+    mac = dict(dst="02:00:00:00:00:01", src="02:00:00:00:00:02")
+    ip = dict(src="10.1.1.1", dst="10.2.2.2")
+    trunc = bytes(Ether(**mac) / IP(**ip, ihl=15) / payload(rng, 10))[:MIN_FRAME]
+    return [
+        (trunc, PERR_TRUNC),
+        (pad(Ether(**mac) / IP(**ip, ihl=4) / TCP() / payload(rng, 20)), PERR_LEN_MIN),
+        (pad(Ether(**mac) / IP(**ip, len=1000) / UDP() / payload(rng, 20)), PERR_LEN_MATCH),
+        (pad(Ether(**mac) / IPv6(src="::1", dst="::2", plen=900) / UDP()), PERR_LEN_MATCH),
+        (pad(Ether(**mac) / Dot1AD(vlan=1) / Dot1Q(vlan=2) / Dot1Q(vlan=3) / IP(**ip)),
+         PERR_STACK),
+        (pad(Ether(**mac) / IP(**ip, version=5) / TCP()), PERR_MISS),
+        (loop_frame(31), PERR_BUDGET),
+        (loop_frame(30), PERR_NONE),
+        (pad(Ether(**mac) / IP(**ip) / TCP(dataofs=3)), PERR_LEN_MIN),
+    ]
+
+
+async def finish(env, watchdog):
+    await env.drain(watchdog)
+    env.check()
+
+
+@cocotb.test()
+async def test_graphs(dut):
+    """Every header stack of the standard graph, container by container."""
+    rng = random.Random(11)
+    env = ParseEnv(dut, seed=11, gnt_prob=0.7)
+    await env.setup(g.standard_config())
+    count = 0
+    for _ in range(12):
+        for f in good_frames(rng):
+            env.add_frame(rng.randrange(4), f)
+            count += 1
+    await finish(env, 20000)
+    assert len(env.results) == count
+    steps = sorted({r.steps for _, r, _, _ in env.results})
+    assert all(r.perr == PERR_NONE for _, r, _, _ in env.results)
+    dut._log.info(f"{count} frames, step counts {steps}")
+
+
+@cocotb.test()
+async def test_errors_policies(dut):
+    """Every error code under every policy, and the budget on its last step."""
+    rng = random.Random(12)
+    env = ParseEnv(dut, seed=12, gnt_prob=0.8)
+    await env.start()
+    seen = set()
+    for policy in (POLICY_DROP, POLICY_CONTINUE, POLICY_CPU):
+        cfg = g.standard_config(policy=policy)
+        env.program(cfg)
+        await env.commit()
+        for _ in range(3):
+            for frame, code in error_frames(rng):
+                env.add_frame(rng.randrange(4), frame)
+            for frame in good_frames(rng)[:4]:
+                env.add_frame(rng.randrange(4), frame)
+        await env.drain(20000)
+        for f, r, s, _ in env.results:
+            seen.add((r.perr, r.policy if r.perr else None))
+        env.results.clear()
+    env.check()
+    for code in (PERR_TRUNC, PERR_LEN_MIN, PERR_LEN_MATCH, PERR_STACK, PERR_BUDGET, PERR_MISS):
+        for policy in (POLICY_DROP, POLICY_CONTINUE, POLICY_CPU):
+            assert (code, policy) in seen, f"code {code} with policy {policy} not exercised"
+
+
+@cocotb.test()
+async def test_budget_edge(dut):
+    """A frame that accepts on its 32nd step, and one that needs a 33rd."""
+    env = ParseEnv(dut, seed=13)
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    f32 = env.add_frame(0, loop_frame(30))
+    f33 = env.add_frame(1, loop_frame(31))
+    await finish(env, 4000)
+    by_ident = {f.ident: r for f, r, _, _ in env.results}
+    assert by_ident[f32.ident].steps == 32 and by_ident[f32.ident].perr == PERR_NONE
+    assert by_ident[f33.ident].steps == 32 and by_ident[f33.ident].perr == PERR_BUDGET
+
+
+@cocotb.test()
+async def test_contention(dut):
+    """Mixed step counts per port, refused fetches and slow credits: no deadlock, order kept."""
+    rng = random.Random(14)
+    env = ParseEnv(dut, seed=14, gnt_prob=0.5, credit_delay=(20, 400))
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE, share=(4, 12, 8, 8)))
+    count = 0
+    for _ in range(700):
+        port = rng.randrange(4)
+        if port == 0:
+            frame = loop_frame(rng.choice([0, 1, 2, 30, 31, 40]))
+        elif port == 1:
+            frame = loop_frame(rng.randrange(0, 8))
+        else:
+            frame = rng.choice(good_frames(rng) + [f for f, _ in error_frames(rng)])
+        env.add_frame(port, frame)
+        count += 1
+    share = (4, 12, 8, 8)
+    probe = {"waits": 0, "in_use": [0] * 4}
+
+    async def watch():
+        arb = dut.u_parse.u_arbiter
+        disp = dut.u_parse.u_dispatch
+        while True:
+            await FallingEdge(dut.clk_i)
+            done = int(arb.done_i.value)
+            head = int(arb.head.value)
+            probe["waits"] += bin(done & ~head).count("1")
+            in_use = int(disp.in_use_q.value)
+            for p in range(4):
+                n = (in_use >> (6 * p)) & 0x3F
+                probe["in_use"][p] = max(probe["in_use"][p], n)
+
+    cocotb.start_soon(watch())
+    await finish(env, 60000)
+    assert len(env.results) == count
+    lat = [x for _, _, _, x in env.results]
+    dut._log.info(f"{count} frames, latency min {min(lat)} max {max(lat)}, "
+                  f"{probe['waits']} context-cycles of reorder wait, "
+                  f"most contexts per port {probe['in_use']}")
+    assert probe["waits"] > 0, "no frame waited in the reorder"
+    assert all(n <= s for n, s in zip(probe["in_use"], share)), probe["in_use"]
+    assert probe["in_use"][1] > 8, "port 1 never used its larger share"
+
+
+@cocotb.test()
+async def test_throughput(dut):
+    """8-step 64-byte frames on four ports, one slot per cycle."""
+    env = ParseEnv(dut, seed=15, gnt_prob=1.0, credit_delay=(150, 150))
+    await env.setup(g.chain_config(8))
+    frames_per_port = 600
+    rng = random.Random(15)
+    for _ in range(frames_per_port):
+        for p in range(4):
+            env.add_frame(p, bytes(rng.getrandbits(8) for _ in range(64)))
+    stats = {"steps": 0, "cycles": 0}
+
+    async def probe():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if env.slot_cycles and env.outstanding() > 100:
+                stats["cycles"] += 1
+                for e in range(8):
+                    stats["steps"] += int(dut.u_parse.g_engine[e].u_engine.pick_valid.value)
+
+    cocotb.start_soon(probe())
+    await finish(env, 20000)
+    total = 4 * frames_per_port
+    assert len(env.results) == total
+    first, last = env.slot_cycles[0], env.slot_cycles[-1]
+    rate = total / (last - first + 1)
+    lat = [x for _, _, _, x in env.results]
+    dut._log.info(f"throughput {rate:.4f} slots per cycle over {total} frames "
+                  f"({last - first + 1} cycles), latency min {min(lat)} "
+                  f"mean {sum(lat) / len(lat):.1f} max {max(lat)}")
+    steady = env.slot_cycles[200:-200]
+    steady_rate = (len(steady) - 1) / (steady[-1] - steady[0])
+    dut._log.info(f"steady state {steady_rate:.4f} slots per cycle, "
+                  f"{stats['steps'] / stats['cycles']:.3f} steps per cycle")
+    assert rate >= 0.99, f"throughput {rate:.4f} slots per cycle"
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """Pop-to-slot latency of a lone 8-step frame."""
+    env = ParseEnv(dut, seed=16)
+    await env.setup(g.chain_config(8))
+    rng = random.Random(16)
+    for i in range(8):
+        env.add_frame(i % 4, bytes(rng.getrandbits(8) for _ in range(64)))
+        await env.drain(2000)
+    env.check()
+    lat = [x for _, _, _, x in env.results]
+    dut._log.info(f"8-step latency {lat}")
+    assert max(lat) <= 28, f"latency {max(lat)} cycles"
+
+
+@cocotb.test()
+async def test_ctrl_slots(dut):
+    """Control and scrub slots are inserted between packets in the next cycle but one."""
+    rng = random.Random(17)
+    env = ParseEnv(dut, seed=17)
+    await env.setup(g.chain_config(8))
+    for _ in range(400):
+        env.add_frame(rng.randrange(4), bytes(rng.getrandbits(8) for _ in range(64)))
+    sent = 0
+    for _ in range(300):
+        await FallingEdge(dut.clk_i)
+        if rng.random() < 0.15:
+            env.send_ctrl(rng.random() < 0.3, rng.randrange(8), rng.randrange(1, 8),
+                          rng.randrange(2), rng.randrange(2), rng.randrange(1 << 16),
+                          rng.getrandbits(256))
+            sent += 1
+    await finish(env, 20000)
+    assert len(env.ctrl_results) == sent and sent > 20
+    assert len(env.results) == 400
+
+
+@cocotb.test()
+async def test_enable_and_credits(dut):
+    """No admission while enable_i is low, and a port without credits waits alone."""
+    rng = random.Random(21)
+    env = ParseEnv(dut, seed=21, credit_delay=(300, 300))
+    await env.setup(g.chain_config(2))
+    env.enable = 0
+    for _ in range(160):
+        env.add_frame(rng.randrange(1, 4), bytes(rng.getrandbits(8) for _ in range(64)))
+    for _ in range(120):
+        env.add_frame(0, bytes(rng.getrandbits(8) for _ in range(64)))
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    assert not env.results
+    env.enable = 1
+    for _ in range(250):
+        await FallingEdge(dut.clk_i)
+    port0 = sum(1 for f, _, _, _ in env.results if f.port == 0)
+    others = sum(1 for f, _, _, _ in env.results if f.port != 0)
+    assert port0 == 64 and others == 160, (port0, others)
+    await finish(env, 20000)
+
+
+@cocotb.test()
+async def test_commit_pause(dut):
+    """A commit under traffic pauses admission, drains and switches the epoch."""
+    rng = random.Random(18)
+    env = ParseEnv(dut, seed=18, gnt_prob=0.8)
+    await env.setup(g.standard_config(policy=POLICY_DROP))
+    for policy in (POLICY_CPU, POLICY_CONTINUE, None):
+        for _ in range(100):
+            frame = rng.choice(good_frames(rng) + [f for f, _ in error_frames(rng)])
+            env.add_frame(rng.randrange(4), frame)
+        for _ in range(80):
+            await FallingEdge(dut.clk_i)
+        if policy is not None:
+            env.program(g.standard_config(policy=policy))
+            await env.commit()
+    await finish(env, 40000)
+    assert len(env.commits) == 3
+    epochs = {f.epoch for f, _, _, _ in env.results}
+    assert epochs == {0, 1}, epochs
+    policies = {r.policy for _, r, _, _ in env.results if r.perr}
+    assert policies == {POLICY_DROP, POLICY_CPU, POLICY_CONTINUE}, policies
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset under traffic, then a descriptor, a beat and a request in the first cycle after it."""
+    rng = random.Random(19)
+    env = ParseEnv(dut, seed=19, gnt_prob=0.8)
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    for _ in range(200):
+        env.add_frame(rng.randrange(4), rng.choice(good_frames(rng)))
+    for _ in range(150):
+        await FallingEdge(dut.clk_i)
+    assert env.results and env.outstanding(), "reset did not land in mid-traffic"
+    done_before = len(env.results)
+    first = []
+
+    def first_cycle():
+        cfg = reset_config()
+        cfg.policy[0] = POLICY_CPU
+        env.written_cfg = cfg
+        env.cfg_queue.append(cfg_beat(CFG_POLICY, 0, 0, True, POLICY_CPU))
+        first.append(env.add_frame(2, good_frames(rng)[1]))
+        env.send_ctrl(False, 3, 1, 0, 0, 77, 0x1234)
+
+    env.after_reset = first_cycle
+    env.reset(5)
+    for _ in range(8):
+        await FallingEdge(dut.clk_i)
+    await env.drain(2000)
+    f, r, s, _ = env.results[done_before]
+    assert f is first[0] and f.pop_cycle == 0, "descriptor not admitted in the first cycle"
+    assert (r.perr, s["kind"]) == (PERR_MISS, SLOT_DROP)
+    assert len(env.ctrl_results) == 1
+
+    # the beat of the first cycle reached the shadow copy
+    await env.commit()
+    f = env.add_frame(1, good_frames(rng)[2])
+    await env.drain(2000)
+    assert env.results[-1][0] is f and env.results[-1][2]["kind"] == SLOT_PUNT
+
+    env.program(g.standard_config(policy=POLICY_CONTINUE))
+    await env.commit()
+    for _ in range(100):
+        env.add_frame(rng.randrange(4), rng.choice(good_frames(rng)))
+    await finish(env, 20000)
+
+
+@cocotb.test()
+async def test_window_limit(dut):
+    """Frames up to 1,500 bytes: four-word windows, the 256-byte limit and buffer wrap."""
+    rng = random.Random(20)
+    env = ParseEnv(dut, seed=20, gnt_prob=0.6)
+    await env.setup(g.make_config(g.window_entries(), init_state=g.WINDOW, init_off0=0,
+                                  init_off1=62, policy=POLICY_CONTINUE))
+    for _ in range(300):
+        length = rng.choice([60, 64, 65, 128, 129, 200, 255, 256, 257, 300, 1500,
+                             rng.randrange(60, 1501)])
+        data = bytearray(rng.getrandbits(8) for _ in range(length))
+        for pos in range(0, length - 1, 2):
+            if rng.random() < 0.3:
+                data[pos:pos + 2] = b"\x00\x00"
+        for pos in rng.sample(range(0, length - 1), min(3, length - 1)):
+            data[pos:pos + 2] = b"\xab\xcd"
+        env.add_frame(rng.randrange(4), bytes(data))
+    await finish(env, 40000)
+    codes = {r.perr for _, r, _, _ in env.results}
+    dut._log.info(f"error codes seen {sorted(codes)}")
+    assert {PERR_NONE, PERR_TRUNC, PERR_STACK} <= codes
+
+
+@cocotb.test()
+async def test_random_entries(dut):
+    """Random parse entries and random frames against the model, in ten configurations."""
+    rng = random.Random(22)
+    env = ParseEnv(dut, seed=22, gnt_prob=0.7)
+    await env.start()
+    codes = set()
+    for _ in range(10):
+        policies = {st: rng.randrange(4) for st in range(8)}
+        cfg = g.make_config(g.random_entries(rng), init_state=rng.randrange(6),
+                            init_off0=rng.randrange(16), init_off1=rng.randrange(16),
+                            policies=policies)
+        env.program(cfg)
+        await env.commit()
+        for _ in range(200):
+            length = rng.choice([60, 64, 100, 255, 256, 300, rng.randrange(60, 600)])
+            env.add_frame(rng.randrange(4), bytes(rng.getrandbits(8) for _ in range(length)))
+        await env.drain(30000)
+        codes |= {r.perr for _, r, _, _ in env.results}
+    env.check()
+    dut._log.info(f"error codes seen {sorted(codes)}, "
+                  f"step counts up to {max(r.steps for _, r, _, _ in env.results)}")
+    assert len(codes) >= 5, codes

@@ -1,0 +1,16 @@
+from pathlib import Path
+
+import sim
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_parse():
+    sim.run(
+        toplevel="lgs_parse_tb",
+        filelists=["lgs_parse.f"],
+        extra_sources=[HERE / "lgs_parse_tb.sv"],
+        test_module="tb_parse",
+        test_dir=HERE,
+        build_name="parse",
+    )

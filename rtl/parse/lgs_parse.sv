@@ -1,0 +1,218 @@
+`include "lgs_assert.svh"
+
+module lgs_parse
+  import lgs_pkg::*;
+  import lgs_parse_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // port buffers
+    input  lgs_frame_desc_t [NumPorts-1:0]               desc_i,
+    input  logic            [NumPorts-1:0]               desc_valid_i,
+    output logic            [NumPorts-1:0]               desc_pop_o,
+    output logic            [NumPorts-1:0]               fetch_req_o,
+    output logic            [NumPorts-1:0][BufAddrW-1:0] fetch_addr_o,
+    input  logic            [NumPorts-1:0]               fetch_gnt_i,
+    input  logic            [NumPorts-1:0]               fetch_rvalid_i,
+    input  logic            [NumPorts-1:0][BufWordW-1:0] fetch_rdata_i,
+    input  logic            [NumPorts-1:0]               credit_return_i,
+
+    // configuration and commit
+    input  lgs_cfg_wr_t cfg_i,
+    input  lgs_commit_t commit_i,
+    output logic        commit_busy_o,
+    input  logic        epoch_i,
+    output logic        admit_valid_o,
+    output logic        admit_bank_o,
+
+    // control slots
+    input  logic          ctrl_req_valid_i,
+    input  lgs_ctrl_req_t ctrl_req_i,
+    output logic          ctrl_req_ready_o,
+
+    // pipeline
+    output lgs_slot_t     slot_o,
+    output lgs_perr_evt_t perr_evt_o
+);
+
+  logic [TimeW-1:0] time_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      time_q <= '0;
+    end else begin
+      time_q <= time_q + 1'b1;
+    end
+  end
+
+  // configuration store and lookups
+  logic                                                     copy;
+  lgs_parse_global_t                                        parse_global;
+  logic              [NumEngines-1:0][            KeyW-1:0] key;
+  logic              [NumEngines-1:0][ParseTcamEntries-1:0] match;
+  logic              [NumEngines-1:0][ParseTcamEntries-1:0] match_q;
+  logic              [NumEngines-1:0]                       hit;
+  lgs_parse_entry_t  [NumEngines-1:0]                       entry;
+  logic              [NumEngines-1:0][     ParseStateW-1:0] policy_state;
+  lgs_policy_e       [NumEngines-1:0]                       policy;
+
+  lgs_parse_tcam u_tcam (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .copy_i        (copy),
+      .key_i         (key),
+      .match_o       (match),
+      .match_i       (match_q),
+      .hit_o         (hit),
+      .entry_o       (entry),
+      .policy_state_i(policy_state),
+      .policy_o      (policy),
+      .global_o      (parse_global)
+  );
+
+  // admission
+  logic                           admit_valid;
+  logic             [   CtxW-1:0] admit_ctx;
+  logic             [EngineW-1:0] admit_engine;
+  logic             [ LocalW-1:0] admit_local;
+  lgs_parse_admit_t               admit;
+  logic             [ NumCtx-1:0] ctx_active;
+  logic                           release_valid;
+  logic             [  PortW-1:0] release_port;
+
+  lgs_parse_dispatch u_dispatch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .desc_i         (desc_i),
+      .desc_valid_i   (desc_valid_i),
+      .desc_pop_o     (desc_pop_o),
+      .credit_return_i(credit_return_i),
+      .epoch_i        (epoch_i),
+      .time_i         (time_q),
+      .commit_i       (commit_i),
+      .commit_busy_o  (commit_busy_o),
+      .copy_o         (copy),
+      .share_i        (parse_global.share),
+      .ctx_active_i   (ctx_active),
+      .release_valid_i(release_valid),
+      .release_port_i (release_port),
+      .admit_valid_o  (admit_valid),
+      .admit_ctx_o    (admit_ctx),
+      .admit_engine_o (admit_engine),
+      .admit_local_o  (admit_local),
+      .admit_o        (admit),
+      .admit_bank_o   (admit_bank_o)
+  );
+
+  assign admit_valid_o = admit_valid;
+
+  // window fetch
+  lgs_parse_win_wr_t [NumPorts-1:0] win_wr;
+
+  lgs_parse_fetch u_fetch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .admit_valid_i (admit_valid),
+      .admit_ctx_i   (admit_ctx),
+      .admit_port_i  (admit.port),
+      .admit_len_i   (admit.len),
+      .admit_ptr_i   (admit.ptr),
+      .fetch_req_o   (fetch_req_o),
+      .fetch_addr_o  (fetch_addr_o),
+      .fetch_gnt_i   (fetch_gnt_i),
+      .fetch_rvalid_i(fetch_rvalid_i),
+      .fetch_rdata_i (fetch_rdata_i),
+      .win_wr_o      (win_wr)
+  );
+
+  // engines
+  logic              [NumCtx-1:0]            ctx_done;
+  logic              [NumCtx-1:0][PortW-1:0] ctx_port;
+  logic              [NumCtx-1:0][ SeqW-1:0] ctx_seq;
+  lgs_parse_result_t [NumCtx-1:0]            ctx_result;
+  logic              [NumCtx-1:0]            ctx_free;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_engine
+    lgs_parse_win_wr_t [NumPorts-1:0] engine_win_wr;
+
+    // window words addressed to this engine, with the context number made local
+    always_comb begin
+      for (int p = 0; p < NumPorts; p++) begin
+        engine_win_wr[p] = win_wr[p];
+        engine_win_wr[p].ctx = win_wr[p].ctx - CtxW'(e * CtxPerEngine);
+        engine_win_wr[p].valid = win_wr[p].valid && (engine_win_wr[p].ctx < CtxW'(CtxPerEngine));
+      end
+    end
+
+    lgs_parse_engine u_engine (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .alloc_valid_i (admit_valid && (admit_engine == EngineW'(e))),
+        .alloc_ctx_i   (admit_local),
+        .alloc_i       (admit),
+        .init_i        (parse_global.init),
+        .win_wr_i      (engine_win_wr),
+        .key_o         (key[e]),
+        .match_i       (match[e]),
+        .match_o       (match_q[e]),
+        .hit_i         (hit[e]),
+        .entry_i       (entry[e]),
+        .policy_state_o(policy_state[e]),
+        .policy_i      (policy[e]),
+        .active_o      (ctx_active[e*CtxPerEngine+:CtxPerEngine]),
+        .done_o        (ctx_done[e*CtxPerEngine+:CtxPerEngine]),
+        .port_o        (ctx_port[e*CtxPerEngine+:CtxPerEngine]),
+        .seq_o         (ctx_seq[e*CtxPerEngine+:CtxPerEngine]),
+        .result_o      (ctx_result[e*CtxPerEngine+:CtxPerEngine]),
+        .free_i        (ctx_free[e*CtxPerEngine+:CtxPerEngine])
+    );
+  end
+
+  // reorder and output
+  lgs_parse_arbiter u_arbiter (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .time_i          (time_q),
+      .done_i          (ctx_done),
+      .port_i          (ctx_port),
+      .seq_i           (ctx_seq),
+      .result_i        (ctx_result),
+      .free_o          (ctx_free),
+      .release_valid_o (release_valid),
+      .release_port_o  (release_port),
+      .ctrl_req_valid_i(ctrl_req_valid_i),
+      .ctrl_req_i      (ctrl_req_i),
+      .ctrl_req_ready_o(ctrl_req_ready_o),
+      .slot_o          (slot_o),
+      .perr_evt_o      (perr_evt_o)
+  );
+
+  // every admitted frame holds exactly one context until its slot leaves
+  logic [CtxCountW-1:0] in_flight_q;
+  logic [CtxCountW-1:0] active_count;
+
+  always_comb begin
+    active_count = '0;
+    for (int c = 0; c < NumCtx; c++) begin
+      active_count = active_count + CtxCountW'(ctx_active[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + CtxCountW'(admit_valid) - CtxCountW'(release_valid);
+    end
+  end
+
+  `LGS_ASSERT(ContextCount_A, active_count == in_flight_q, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(SlotKindKnown_A, slot_o.meta.kind, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(PopKnown_A, desc_pop_o, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(AdmitDisabled_A, admit_valid && !enable_i, clk_i, !rst_ni)
+
+endmodule

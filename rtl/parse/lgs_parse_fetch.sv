@@ -1,0 +1,112 @@
+`include "lgs_assert.svh"
+
+module lgs_parse_fetch
+  import lgs_pkg::*;
+  import lgs_parse_pkg::*;
+(
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            admit_valid_i,
+    input  logic              [     CtxW-1:0]               admit_ctx_i,
+    input  logic              [    PortW-1:0]               admit_port_i,
+    input  logic              [FrameLenW-1:0]               admit_len_i,
+    input  logic              [ BufAddrW-1:0]               admit_ptr_i,
+    output logic              [ NumPorts-1:0]               fetch_req_o,
+    output logic              [ NumPorts-1:0][BufAddrW-1:0] fetch_addr_o,
+    input  logic              [ NumPorts-1:0]               fetch_gnt_i,
+    input  logic              [ NumPorts-1:0]               fetch_rvalid_i,
+    input  logic              [ NumPorts-1:0][BufWordW-1:0] fetch_rdata_i,
+    output lgs_parse_win_wr_t [ NumPorts-1:0]               win_wr_o
+);
+
+  localparam int unsigned FetchLatency = 2;
+
+  typedef struct packed {
+    logic [CtxW-1:0]     ctx;
+    logic [BufAddrW-1:0] ptr;
+    logic [WordIdxW-1:0] last;
+  } job_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [CtxW-1:0]     ctx;
+    logic [WordIdxW-1:0] word;
+  } pending_t;
+
+  job_t admit_job;
+  logic [CursorW-1:0] admit_limit;
+
+  always_comb begin
+    admit_limit   = (admit_len_i > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes)
+                                                            : CursorW'(admit_len_i);
+    admit_job.ctx = admit_ctx_i;
+    admit_job.ptr = admit_ptr_i;
+    admit_job.last = WordIdxW'((admit_limit - 1'b1) >> $clog2(BufWordBytes));
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    job_t                        head;
+    logic                        empty;
+    logic                        full;
+    logic                        push;
+    logic                        pop;
+    logic     [    WordIdxW-1:0] word_q;
+    pending_t [FetchLatency-1:0] pending_q;
+
+    assign push = admit_valid_i && (admit_port_i == PortW'(p));
+    assign pop  = fetch_req_o[p] && fetch_gnt_i[p] && (word_q == head.last);
+
+    // the job count is not needed, the overflow assertion covers the bound
+    /* verilator lint_off PINCONNECTEMPTY */
+    lgs_fifo #(
+        .WIDTH($bits(job_t)),
+        .DEPTH(NumCtx)
+    ) u_jobs (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push),
+        .wdata_i(admit_job),
+        .full_o (full),
+        .pop_i  (pop),
+        .rdata_o(head),
+        .empty_o(empty),
+        .count_o()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // requests, held until granted
+    assign fetch_req_o[p]  = !empty;
+    assign fetch_addr_o[p] = head.ptr + BufAddrW'(word_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        word_q    <= '0;
+        pending_q <= '0;
+      end else begin
+        if (fetch_req_o[p] && fetch_gnt_i[p]) begin
+          word_q <= pop ? '0 : word_q + 1'b1;
+        end
+        pending_q[0].valid <= fetch_req_o[p] && fetch_gnt_i[p];
+        pending_q[0].ctx   <= head.ctx;
+        pending_q[0].word  <= word_q;
+        for (int s = 1; s < FetchLatency; s++) begin
+          pending_q[s] <= pending_q[s-1];
+        end
+      end
+    end
+
+    // read data into the window
+    assign win_wr_o[p].valid = fetch_rvalid_i[p];
+    assign win_wr_o[p].ctx   = pending_q[FetchLatency-1].ctx;
+    assign win_wr_o[p].word  = pending_q[FetchLatency-1].word;
+    assign win_wr_o[p].data  = fetch_rdata_i[p];
+
+    `LGS_ASSERT_NEVER(JobOverflow_A, push && full, clk_i, !rst_ni)
+    `LGS_ASSERT(ReadMatchesGrant_A, fetch_rvalid_i[p] == pending_q[FetchLatency-1].valid, clk_i,
+                !rst_ni)
+    `LGS_ASSERT(RequestHeld_A,
+                fetch_req_o[p] && !fetch_gnt_i[p] |=> fetch_req_o[p] && $stable(fetch_addr_o[p]),
+                clk_i, !rst_ni)
+  end
+
+endmodule

@@ -1,0 +1,208 @@
+package lgs_parse_pkg;
+
+  import lgs_pkg::*;
+
+  // contexts
+  localparam int unsigned CtxPerEngine = 4;
+  localparam int unsigned NumCtx = NumEngines * CtxPerEngine;
+  localparam int unsigned EngineW = $clog2(NumEngines);
+  localparam int unsigned LocalW = $clog2(CtxPerEngine);
+  localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned CtxCountW = $clog2(NumCtx + 1);
+  localparam int unsigned LocalCountW = $clog2(CtxPerEngine + 1);
+  localparam int unsigned SeqW = 8;
+  localparam int unsigned CreditW = $clog2(LaneCredits + 1);
+
+  // window and positions
+  localparam int unsigned WindowWords = WindowBytes / BufWordBytes;
+  localparam int unsigned WordIdxW = $clog2(WindowWords);
+  localparam int unsigned WordCountW = $clog2(WindowWords + 1);
+  localparam int unsigned CursorW = 9;
+  localparam int unsigned PosW = 10;
+  localparam int unsigned StepW = $clog2(ParseBudget + 1);
+  localparam int unsigned ShiftW = 20;
+  localparam int unsigned LenFieldW = 16;
+
+  // entry actions
+  localparam int unsigned NumFieldExtracts = 4;
+  localparam int unsigned NumMarks = 2;
+  localparam int unsigned NumStacks = 4;
+  localparam int unsigned StackIdW = $clog2(NumStacks);
+  localparam int unsigned DepthW = 4;
+  localparam int unsigned RunMaxBytes = 64;
+  localparam int unsigned RunLenW = 7;
+  localparam int unsigned DstW = 12;
+  localparam int unsigned LookaheadW = 32;
+  localparam int unsigned KeyW = ParseStateW + LookaheadW;
+  localparam int unsigned EntryIdxW = $clog2(ParseTcamEntries);
+  localparam int unsigned EntryChunks = 3;
+  localparam int unsigned EntryW = EntryChunks * CfgDataW;
+  localparam int unsigned NumStates = 1 << ParseStateW;
+  localparam int unsigned ShareW = 6;
+  localparam int unsigned ShareReset = NumCtx / 2;
+  localparam int unsigned CsumRawW = 20;
+
+  // checksum spans from the cursor
+  localparam int unsigned CsumIpv4Off = 12;
+  localparam int unsigned CsumIpv4Words = 4;
+  localparam int unsigned CsumIpv6Off = 8;
+  localparam int unsigned CsumIpv6Words = 16;
+  localparam int unsigned CsumL4Words = 2;
+  localparam int unsigned CsumBytes = 40;
+  localparam int unsigned CsumGroups = 4;
+
+  typedef enum logic [2:0] {
+    CsumNone = 3'd0,
+    CsumIpv4 = 3'd1,
+    CsumIpv6 = 3'd2,
+    CsumTcp  = 3'd3,
+    CsumUdp  = 3'd4
+  } lgs_csum_role_e;
+
+  typedef enum logic [1:0] {
+    FieldSize1 = 2'd0,
+    FieldSize2 = 2'd1,
+    FieldSize4 = 2'd2,
+    FieldSize4Alt = 2'd3
+  } lgs_field_size_e;
+
+  typedef struct packed {
+    logic            en;
+    logic [7:0]      off;
+    lgs_field_size_e size;
+    lgs_cnt_id_t     dst;
+  } lgs_field_extract_t;
+
+  typedef struct packed {
+    logic              en;
+    logic [HdrIdW-1:0] id;
+  } lgs_hdr_mark_t;
+
+  typedef struct packed {
+    logic [5:0]                                reserved;
+    lgs_field_extract_t [NumFieldExtracts-1:0] fx;
+    lgs_hdr_mark_t [NumMarks-1:0]              mark;
+    logic [2:0]                                csum;
+    logic [DepthW-1:0]                         stack_max;
+    logic [7:0]                                stack_stride;
+    logic [StackIdW-1:0]                       stack_id;
+    logic                                      stack_en;
+    logic [7:0]                                run_dst;
+    logic [RunLenW-1:0]                        run_len;
+    logic [7:0]                                run_off;
+    logic [7:0]                                lc_add;
+    logic [7:0]                                lc_off;
+    logic                                      lc_en;
+    logic [7:0]                                len_min;
+    logic [1:0]                                len_scale;
+    logic [3:0]                                len_width_m1;
+    logic [4:0]                                len_pos;
+    logic [7:0]                                shift;
+    logic                                      shift_len;
+    logic [7:0]                                next_off1;
+    logic [7:0]                                next_off0;
+    logic [ParseStateW-1:0]                    next_state;
+    logic                                      accept;
+    logic [LookaheadW-1:0]                     mask_la;
+    logic [LookaheadW-1:0]                     value_la;
+    logic [ParseStateW-1:0]                    mask_state;
+    logic [ParseStateW-1:0]                    value_state;
+    logic                                      valid;
+  } lgs_parse_entry_t;
+
+  typedef struct packed {
+    logic [7:0]             off1;
+    logic [7:0]             off0;
+    logic [ParseStateW-1:0] state;
+  } lgs_parse_init_t;
+
+  typedef struct packed {
+    logic [NumPorts-1:0][ShareW-1:0] share;
+    lgs_parse_init_t                 init;
+  } lgs_parse_global_t;
+
+  // admission record handed to an engine
+  typedef struct packed {
+    logic [PortW-1:0]     port;
+    logic [SeqW-1:0]      seq;
+    logic                 epoch;
+    logic [TimeW-1:0]     ts_ingress;
+    logic [FrameLenW-1:0] len;
+    logic [BufAddrW-1:0]  ptr;
+  } lgs_parse_admit_t;
+
+  // window word from the fetch unit
+  typedef struct packed {
+    logic                valid;
+    logic [CtxW-1:0]     ctx;
+    logic [WordIdxW-1:0] word;
+    logic [BufWordW-1:0] data;
+  } lgs_parse_win_wr_t;
+
+  // finished context as seen by the output arbiter
+  typedef struct packed {
+    lgs_slot_kind_e        kind;
+    logic                  epoch;
+    logic [PortW-1:0]      port;
+    lgs_policy_e           policy;
+    logic [NumHeaders-1:0] hdr_valid;
+    lgs_perr_e             perr;
+    logic [8:0]            payload_off;
+    logic [FrameLenW-1:0]  frame_len;
+    logic [BufAddrW-1:0]   buf_ptr;
+    logic [TimeW-1:0]      ts_ingress;
+    lgs_csum_info_t        csum;
+    lgs_phv_t              phv;
+  } lgs_parse_result_t;
+
+  // step leaving the match stage, whose checks are completed in the first extract stage
+  typedef struct packed {
+    logic                                  valid;
+    logic [LocalW-1:0]                     ctx;
+    logic                                  last;
+    lgs_perr_e                             perr;
+    logic [ParseStateW-1:0]                state;
+    logic [CursorW-1:0]                    cursor;
+    logic [PosW:0]                         next_cursor;
+    logic                                  shift_over;
+    logic [CursorW-1:0]                    limit;
+    logic                                  trunc0;
+    logic                                  trunc1;
+    logic [LenFieldW-1:0]                  field;
+    logic [FrameLenW-1:0]                  frame_len;
+    logic [DepthW-1:0]                     depth;
+    logic [PosW-1:0]                       run_pos;
+    logic [RunLenW-1:0]                    run_bytes;
+    logic [NumFieldExtracts-1:0][PosW-1:0] fx_pos;
+    logic [PosW-1:0]                       lc_pos;
+    lgs_parse_entry_t                      entry;
+  } lgs_parse_step_t;
+
+  // context writes of one step
+  typedef struct packed {
+    logic                       valid;
+    logic [LocalW-1:0]          ctx;
+    logic                       apply;
+    logic                       last;
+    lgs_perr_e                  perr;
+    lgs_policy_e                policy;
+    logic [8:0]                 payload_off;
+    logic [ImageBytes-1:0]      img_en;
+    logic [ImageBytes-1:0][7:0] img_data;
+    logic [NumH-1:0]            h_en;
+    logic [NumH-1:0][15:0]      h_data;
+    logic [NumB-1:0]            b_en;
+    logic [NumB-1:0][7:0]       b_data;
+    logic [NumHeaders-1:0]      hdr_mask;
+    lgs_csum_role_e             csum_role;
+    logic [7:0]                 csum_off;
+    logic [CsumRawW-1:0]        csum_raw;
+  } lgs_parse_apply_t;
+
+  function automatic logic [15:0] lgs_csum_fold(logic [CsumRawW-1:0] raw);
+    logic [16:0] once;
+    once = 17'(raw[15:0]) + 17'(raw[CsumRawW-1:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
+endpackage
