@@ -1,0 +1,514 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, Timer, with_timeout
+
+BEAT_BYTES = 32
+WORD_BYTES = 64
+BUF_WORDS = 512
+MIN_FRAME = 60
+MTU = 9216
+FULL_KEEP = (1 << BEAT_BYTES) - 1
+
+RUNT, OVERSIZE, FCS, KEEP, KEEP_LAST, NO_SOP, NO_EOP, BUF_FULL = range(8)
+REASON_NAMES = ["runt", "oversize", "fcs", "keep", "keep_last", "no_sop", "no_eop", "buf_full"]
+PERIOD_NS = 2
+
+
+class Beat:
+    def __init__(self, data, keep, last, sop, err=False):
+        self.data = data
+        self.keep = keep
+        self.last = last
+        self.sop = sop
+        self.err = err
+
+
+def frame_beats(payload, rng, err=False, bad_keep_mid=False, bad_keep_last=None, sop=True,
+                last=True):
+    beats = []
+    count = max(1, -(-len(payload) // BEAT_BYTES))
+    for i in range(count):
+        chunk = payload[i * BEAT_BYTES:(i + 1) * BEAT_BYTES]
+        garbage = bytes(rng.getrandbits(8) for _ in range(BEAT_BYTES - len(chunk)))
+        data = int.from_bytes(chunk + garbage, "little")
+        is_last = last and i == count - 1
+        keep = (1 << len(chunk)) - 1 if is_last else FULL_KEEP
+        beats.append(Beat(data, keep, is_last, sop and i == 0, err and is_last))
+    if bad_keep_mid and count > 1:
+        victim = rng.randrange(count - 1)
+        beats[victim].keep &= ~(1 << rng.randrange(BEAT_BYTES))
+    if bad_keep_last is not None and last:
+        beats[-1].keep = bad_keep_last
+    return beats
+
+
+def contiguous(keep):
+    return keep != 0 and (keep & (keep + 1)) == 0
+
+
+class Model:
+    """Frame checks from the port rules, with the buffer never freed by default."""
+
+    def __init__(self, free_space=True):
+        self.free_space = free_space
+        self.used = 0
+        self.good = []
+        self.events = []
+
+    def run(self, beats):
+        open_frame = None
+        lost = False
+        for beat in beats:
+            if beat.sop:
+                if open_frame is not None:
+                    self.events.append(NO_EOP)
+                open_frame = [beat]
+                lost = False
+            elif open_frame is not None:
+                open_frame.append(beat)
+            else:
+                if not lost:
+                    self.events.append(NO_SOP)
+                lost = not beat.last
+                continue
+            if beat.last:
+                self.finish(open_frame)
+                open_frame = None
+
+    def finish(self, beats):
+        last = beats[-1]
+        length = BEAT_BYTES * (len(beats) - 1) + bin(last.keep).count("1")
+        words = -(-length // WORD_BYTES)
+        if any(b.keep != FULL_KEEP for b in beats[:-1]):
+            reason = KEEP
+        elif not contiguous(last.keep):
+            reason = KEEP_LAST
+        elif last.err:
+            reason = FCS
+        elif length > MTU:
+            reason = OVERSIZE
+        elif length < MIN_FRAME:
+            reason = RUNT
+        elif not self.free_space and self.used + words > BUF_WORDS:
+            reason = BUF_FULL
+        else:
+            reason = None
+        if reason is None:
+            data = b"".join(b.data.to_bytes(BEAT_BYTES, "little") for b in beats)[:length]
+            self.good.append(data)
+            self.used += words
+        else:
+            self.events.append(reason)
+
+
+class Bench:
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.events = []
+        self.frames = []
+        self.free_enable = True
+        self.reading = True
+        self.read_errors = []
+        self.free_queue = []
+        self.unfreed = []
+
+    async def start(self):
+        dut = self.dut
+        for sig in (dut.enable_i, dut.rx_tdata_i, dut.rx_tkeep_i, dut.rx_tlast_i, dut.rx_tuser_i,
+                    dut.rx_tvalid_i, dut.desc_pop_i, dut.fetch_req_i, dut.fetch_addr_i,
+                    dut.pay_req_i, dut.pay_addr_i, dut.free_valid_i, dut.free_blocks_i):
+            sig.value = 0
+        dut.rst_ni.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk_i, PERIOD_NS, unit="ns").start())
+        await ClockCycles(dut.clk_i, 3)
+        await ReadOnly()
+        assert int(dut.rx_tready_o.value) == 0, "tready high in reset"
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
+        await ReadOnly()
+        assert int(dut.rx_tready_o.value) == 0, "tready high while disabled"
+        await RisingEdge(dut.clk_i)
+        dut.enable_i.value = 1
+        self.tasks = [cocotb.start_soon(self.monitor()), cocotb.start_soon(self.reader())]
+
+    async def reset(self, cycles=3):
+        """Resets in the middle of traffic and starts the readers afresh."""
+        dut = self.dut
+        for task in self.tasks:
+            task.cancel()
+        for sig in (dut.rx_tvalid_i, dut.desc_pop_i, dut.fetch_req_i, dut.pay_req_i,
+                    dut.free_valid_i):
+            sig.value = 0
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            assert int(dut.rx_tready_o.value) == 0, "tready high in reset"
+            assert int(dut.desc_valid_o.value) == 0, "descriptor valid in reset"
+        await RisingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        self.events.clear()
+        self.frames.clear()
+        self.free_queue.clear()
+        self.unfreed.clear()
+        self.read_errors.clear()
+        self.tasks = [cocotb.start_soon(self.monitor()), cocotb.start_soon(self.reader())]
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            evt = int(dut.drop_evt_o.value)
+            if evt & 0x8:
+                self.events.append(evt & 0x7)
+
+    async def drive(self, beats, gap=0.0, wait_ready=False):
+        dut = self.dut
+        for beat in beats:
+            while self.rng.random() < gap:
+                await RisingEdge(dut.clk_i)
+                dut.rx_tvalid_i.value = 0
+            await RisingEdge(dut.clk_i)
+            dut.rx_tdata_i.value = beat.data
+            dut.rx_tkeep_i.value = beat.keep
+            dut.rx_tlast_i.value = int(beat.last)
+            dut.rx_tuser_i.value = (int(beat.err) << 1) | int(beat.sop)
+            dut.rx_tvalid_i.value = 1
+            await ReadOnly()
+            while wait_ready and not int(dut.rx_tready_o.value):
+                await RisingEdge(dut.clk_i)
+                await ReadOnly()
+            assert int(dut.rx_tready_o.value) == 1, "tready low while enabled"
+        await RisingEdge(dut.clk_i)
+        dut.rx_tvalid_i.value = 0
+
+    async def reader(self):
+        """Pops descriptors, reads every word through both ports and frees in order."""
+        dut = self.dut
+        rng = self.rng
+        current = None
+        pending = []
+        inflight = {"fetch": [], "pay": []}
+        returned = {}
+        pop_next = False
+        cycle = 0
+        while True:
+            await RisingEdge(dut.clk_i)
+            cycle += 1
+            dut.desc_pop_i.value = int(pop_next)
+            dut.free_valid_i.value = int(bool(self.free_queue))
+            if self.free_queue:
+                dut.free_blocks_i.value = self.free_queue.pop(0)
+            requests = {}
+            for port in ("fetch", "pay"):
+                want = [w for w in pending if (w % 2 == 0) == (port == "fetch")]
+                if want and rng.random() < 0.7:
+                    word = want[0]
+                    addr = (current[1] + word) % BUF_WORDS
+                    requests[port] = word
+                    getattr(dut, f"{port}_req_i").value = 1
+                    getattr(dut, f"{port}_addr_i").value = addr
+                else:
+                    getattr(dut, f"{port}_req_i").value = 0
+                    getattr(dut, f"{port}_addr_i").value = rng.randrange(BUF_WORDS)
+            popped = pop_next
+            await ReadOnly()
+            if popped:
+                desc = int(dut.desc_o.value)
+                current = (desc >> 9, desc & 0x1FF)
+                pending = list(range(-(-current[0] // WORD_BYTES)))
+                returned = {}
+                self.frames.append(None)
+            for port in ("fetch", "pay"):
+                gnt = int(getattr(dut, f"{port}_gnt_o").value)
+                if gnt and port not in requests:
+                    self.read_errors.append(f"{port} grant without request")
+                rvalid = int(getattr(dut, f"{port}_rvalid_o").value)
+                expected = [t for t in inflight[port] if t[0] == cycle]
+                if rvalid != len(expected):
+                    self.read_errors.append(f"{port} rvalid {rvalid} at cycle {cycle}")
+                if rvalid and expected:
+                    returned[expected[0][1]] = int(getattr(dut, f"{port}_rdata_o").value)
+                inflight[port] = [t for t in inflight[port] if t[0] > cycle]
+                if gnt and port in requests:
+                    inflight[port].append((cycle + 2, requests[port]))
+                    pending.remove(requests[port])
+            pop_next = False
+            words = -(-current[0] // WORD_BYTES) if current is not None else 0
+            if current is not None and not pending and len(returned) == words:
+                data = b"".join(returned[i].to_bytes(WORD_BYTES, "little")
+                                for i in range(len(returned)))
+                self.frames[-1] = data[:current[0]]
+                if self.free_enable:
+                    self.free_queue.append(len(returned))
+                else:
+                    self.unfreed.append(len(returned))
+                current = None
+            if current is None and self.reading and int(dut.desc_valid_o.value):
+                pop_next = True
+
+    async def settle(self, cycles=400):
+        await ClockCycles(self.dut.clk_i, cycles)
+
+    def check(self, model):
+        names = [REASON_NAMES[e] for e in self.events]
+        want = [REASON_NAMES[e] for e in model.events]
+        assert names == want, f"drop events {names}, expected {want}"
+        assert not self.read_errors, self.read_errors[:5]
+        assert len(self.frames) == len(model.good), \
+            f"{len(self.frames)} frames out, expected {len(model.good)}"
+        for i, (got, want_data) in enumerate(zip(self.frames, model.good)):
+            assert got == want_data, f"frame {i} differs (len {len(want_data)})"
+
+
+def rand_payload(rng, length):
+    return bytes(rng.getrandbits(8) for _ in range(length))
+
+
+def good_length(rng):
+    return rng.choice([60, 61, 64, 65, 127, 128, rng.randrange(60, 400), rng.randrange(60, 1600)])
+
+
+async def run_case(dut, seed, build, gap=0.0, cycles=40000):
+    bench = Bench(dut, seed)
+
+    async def body():
+        await bench.start()
+        beats, model = build(bench.rng)
+        await bench.drive(beats, gap)
+        await bench.settle()
+        model.run(beats)
+        bench.check(model)
+        return bench
+
+    return await with_timeout(body(), cycles * PERIOD_NS, "ns")
+
+
+def model_for(beats_builder):
+    def build(rng):
+        beats = beats_builder(rng)
+        return beats, Model()
+    return build
+
+
+@cocotb.test()
+async def good_frames_in_order(dut):
+    def beats(rng):
+        out = []
+        for _ in range(120):
+            out += frame_beats(rand_payload(rng, good_length(rng)), rng)
+        return out
+    bench = await run_case(dut, 11, model_for(beats), gap=0.2, cycles=60000)
+    assert len(bench.frames) == 120
+
+
+@cocotb.test()
+async def length_edges(dut):
+    def beats(rng):
+        out = []
+        for length in (59, 60, 61, 9216, 9217, 64, 9215, 96, 97):
+            out += frame_beats(rand_payload(rng, length), rng)
+        return out
+    bench = await run_case(dut, 12, model_for(beats), cycles=60000)
+    assert [REASON_NAMES[e] for e in bench.events] == ["runt", "oversize"]
+
+
+def one_bad(kind, rng):
+    length = good_length(rng)
+    if kind == RUNT:
+        return frame_beats(rand_payload(rng, rng.randrange(1, 60)), rng)
+    if kind == OVERSIZE:
+        return frame_beats(rand_payload(rng, rng.randrange(MTU + 1, MTU + 100)), rng)
+    if kind == FCS:
+        return frame_beats(rand_payload(rng, length), rng, err=True)
+    if kind == KEEP:
+        return frame_beats(rand_payload(rng, max(length, 70)), rng, bad_keep_mid=True)
+    if kind == KEEP_LAST:
+        choice = rng.choice([0, 0b101, 0xFFFF0000, 0x7FFFFFFE, 0x80000001])
+        return frame_beats(rand_payload(rng, max(length, 70)), rng, bad_keep_last=choice)
+    if kind == NO_SOP:
+        return frame_beats(rand_payload(rng, length), rng, sop=False)
+    if kind == NO_EOP:
+        return frame_beats(rand_payload(rng, length), rng, last=False)
+    raise ValueError(kind)
+
+
+@cocotb.test()
+async def each_drop_reason_alone(dut):
+    def beats(rng):
+        out = []
+        for kind in (RUNT, OVERSIZE, FCS, KEEP, KEEP_LAST, NO_SOP):
+            out += one_bad(kind, rng)
+        out += one_bad(NO_EOP, rng)
+        out += frame_beats(rand_payload(rng, 100), rng)
+        return out
+    bench = await run_case(dut, 13, model_for(beats))
+    assert [REASON_NAMES[e] for e in bench.events] == \
+        ["runt", "oversize", "fcs", "keep", "keep_last", "no_sop", "no_eop"]
+    assert len(bench.frames) == 1
+
+
+@cocotb.test()
+async def keep_zero_on_tlast(dut):
+    def beats(rng):
+        out = frame_beats(rand_payload(rng, 64), rng)
+        out += frame_beats(rand_payload(rng, 96), rng, bad_keep_last=0)
+        out += frame_beats(rand_payload(rng, 32), rng, bad_keep_last=0)
+        out += frame_beats(rand_payload(rng, 70), rng)
+        return out
+    bench = await run_case(dut, 14, model_for(beats))
+    assert [REASON_NAMES[e] for e in bench.events] == ["keep_last", "keep_last"]
+    assert len(bench.frames) == 2
+
+
+@cocotb.test()
+async def missing_sop_resync(dut):
+    def beats(rng):
+        out = frame_beats(rand_payload(rng, 200), rng)
+        # a fragment, then a second one right after it, then a good frame
+        out += frame_beats(rand_payload(rng, 150), rng, sop=False)
+        out += frame_beats(rand_payload(rng, 64), rng, sop=False)
+        out += frame_beats(rand_payload(rng, 80), rng)
+        # a fragment without tlast runs straight into the next sop
+        out += frame_beats(rand_payload(rng, 100), rng, sop=False, last=False)
+        out += frame_beats(rand_payload(rng, 300), rng)
+        # sop inside an open frame, where the new frame is itself a one-beat runt
+        out += frame_beats(rand_payload(rng, 100), rng, last=False)
+        out += frame_beats(rand_payload(rng, 20), rng)
+        out += frame_beats(rand_payload(rng, 20), rng, sop=False)
+        out += frame_beats(rand_payload(rng, 61), rng)
+        return out
+    bench = await run_case(dut, 15, model_for(beats))
+    assert [REASON_NAMES[e] for e in bench.events] == \
+        ["no_sop", "no_sop", "no_sop", "no_eop", "runt", "no_sop"]
+    assert len(bench.frames) == 4
+
+
+@cocotb.test()
+async def mixed_bad_and_good(dut):
+    def beats(rng):
+        out = []
+        for _ in range(200):
+            if rng.random() < 0.35:
+                out += one_bad(rng.choice([RUNT, FCS, KEEP, KEEP_LAST, NO_SOP, NO_EOP]), rng)
+            else:
+                out += frame_beats(rand_payload(rng, good_length(rng)), rng)
+        return out
+    bench = await run_case(dut, 16, model_for(beats), gap=0.1, cycles=80000)
+    assert len(bench.events) > 40
+
+
+@cocotb.test()
+async def buffer_full(dut):
+    bench = Bench(dut, 17)
+
+    async def body():
+        await bench.start()
+        rng = bench.rng
+        bench.free_enable = False
+        beats = []
+        lengths = [rng.randrange(500, 1500) for _ in range(50)]
+        for length in lengths:
+            beats += frame_beats(rand_payload(rng, length), rng)
+        await bench.drive(beats, 0.05)
+        await bench.settle()
+        model = Model(free_space=False)
+        model.run(beats)
+        assert BUF_FULL in model.events, "case does not fill the buffer"
+        bench.check(model)
+        # freeing everything makes room again
+        bench.free_queue += bench.unfreed
+        bench.unfreed.clear()
+        bench.free_enable = True
+        await ClockCycles(dut.clk_i, 100)
+        more = []
+        for _ in range(10):
+            more += frame_beats(rand_payload(rng, rng.randrange(60, 1500)), rng)
+        await bench.drive(more, 0.0)
+        await bench.settle()
+        model.free_space = True
+        model.run(more)
+        bench.check(model)
+
+    await with_timeout(body(), 80000 * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    bench = Bench(dut, 18)
+
+    async def body():
+        await bench.start()
+        rng = bench.rng
+        first = []
+        for _ in range(30):
+            first += frame_beats(rand_payload(rng, rng.randrange(60, 700)), rng)
+        driver = cocotb.start_soon(bench.drive(first, 0.1))
+        await ClockCycles(dut.clk_i, 137)
+        driver.cancel()
+        assert bench.frames, "no frame completed before the reset"
+        await bench.reset()
+        # a frame offered from the first cycle after reset waits for tready
+        beats = []
+        for _ in range(25):
+            beats += frame_beats(rand_payload(rng, good_length(rng)), rng)
+        beats += one_bad(FCS, rng) + frame_beats(rand_payload(rng, 64), rng)
+        await bench.drive(beats, 0.1, wait_ready=True)
+        await bench.settle()
+        model = Model()
+        model.run(beats)
+        bench.check(model)
+
+    await with_timeout(body(), 40000 * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def eop_to_descriptor(dut):
+    bench = Bench(dut, 19)
+
+    async def body():
+        await bench.start()
+        for task in bench.tasks:
+            task.cancel()
+        rng = bench.rng
+        figures = []
+        for length in (60, 64, 65, 200, 1500):
+            beats = frame_beats(rand_payload(rng, length), rng)
+            cycle = 0
+            eop = None
+            for beat in beats:
+                await RisingEdge(dut.clk_i)
+                dut.rx_tdata_i.value = beat.data
+                dut.rx_tkeep_i.value = beat.keep
+                dut.rx_tlast_i.value = int(beat.last)
+                dut.rx_tuser_i.value = int(beat.sop)
+                dut.rx_tvalid_i.value = 1
+                await ReadOnly()
+                cycle += 1
+                if beat.last:
+                    eop = cycle
+            await RisingEdge(dut.clk_i)
+            dut.rx_tvalid_i.value = 0
+            while True:
+                await ReadOnly()
+                cycle += 1
+                if int(dut.desc_valid_o.value):
+                    break
+                await RisingEdge(dut.clk_i)
+            figures.append(cycle - eop)
+            await RisingEdge(dut.clk_i)
+            dut.desc_pop_i.value = 1
+            await RisingEdge(dut.clk_i)
+            dut.desc_pop_i.value = 0
+            await ClockCycles(dut.clk_i, 5)
+        dut._log.info("accepted eop to descriptor valid: %s cycles", figures)
+        assert max(figures) <= 4, figures
+
+    await with_timeout(body(), 5000 * PERIOD_NS, "ns")
