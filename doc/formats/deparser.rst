@@ -1,0 +1,169 @@
+Deparser
+~~~~~~~~
+
+The deparser rebuilds every packet from the header image, which is the 256
+bytes of containers W0 to W63. Image byte ``k`` is bits [31-8(k mod 4) -: 8] of
+W(k/4), so each W container holds four image bytes in network order. Every
+image byte carries a configured 6-bit header id. The egress frame is made of
+the emitted image bytes, in image order, followed by the payload of the
+original frame. The deparser reads both of its targets from the bank selected
+by the epoch bit of the packet.
+
+Header id entries
+^^^^^^^^^^^^^^^^^
+
+``CfgDeparseHdrId`` has 16 entries (``INDEX`` 0 to 15) of one chunk. An entry
+holds the header ids of 16 consecutive image bytes.
+
+==============  ==========  ==================================================
+Bits            Field       Meaning
+==============  ==========  ==================================================
+6i+5:6i         ``hdr_id``  header id of image byte 16 ``INDEX`` + ``i``, for
+                            ``i`` from 0 to 15
+==============  ==========  ==================================================
+
+Global entry
+^^^^^^^^^^^^
+
+``CfgDeparseGlobal`` has one entry (``INDEX`` 0) of one chunk.
+
+=====  =============  ========================================================
+Bits   Field          Meaning
+=====  =============  ========================================================
+7:0    ``cpu_port``   egress port of punted frames
+11:8   ``cpu_queue``  egress queue of punted frames
+95:12  reserved       written as zero and ignored
+=====  =============  ========================================================
+
+Reset clears the shadow copy and both banks of both targets, so every image
+byte belongs to header 0 and punts go to port 0, queue 0.
+
+Header rebuild
+^^^^^^^^^^^^^^
+
+Image byte ``k`` is emitted when ``hdr_valid[hdr_id[k]]`` is set. The emitted
+bytes are packed in image order from byte 0 of the egress frame, and their
+number is the header length ``L`` (0 to 256). The payload follows them and is
+made of bytes ``payload_off`` to ``frame_len`` - 1 of the original frame as it
+sits in the port buffer. Both values come from the slot metadata. When
+``payload_off`` is not below ``frame_len`` the payload is empty. The egress
+frame is therefore ``L`` + max(0, ``frame_len`` - ``payload_off``) bytes long.
+
+A header grows by having an action set the valid bit of a header whose bytes
+were not extracted (for example a pushed VLAN tag or an encapsulation). The
+image layout must reserve its bytes at the right place, because emission never
+reorders bytes.
+
+Checksums are applied to the image before compaction. They are computed from
+the image bytes whether or not those bytes are emitted, and a result written
+into an image byte that is not emitted has no effect.
+
+IPv4 header checksum
+^^^^^^^^^^^^^^^^^^^^
+
+When ``meta.csum.ip_kind`` is IpV4, the IPv4 header starts at image byte
+``ip_off`` = ``meta.csum.ip_off`` and is 4 ``IHL`` bytes long, with ``IHL``
+taken from the low four bits of image byte ``ip_off``. Its checksum is
+regenerated as the one's complement of the one's-complement sum of the 16-bit
+words of the header, with the checksum bytes (``ip_off`` + 10 and ``ip_off`` +
+11) counted as zero. The result is written into those two bytes. Header bytes
+past image byte 255 count as zero. The header is emitted or not by its own
+header ids, so a checksum is sent only with an emitted IPv4 header.
+
+TCP and UDP checksums
+^^^^^^^^^^^^^^^^^^^^^
+
+When ``meta.csum.l4_kind`` is L4Tcp or L4Udp, the L4 header starts at image
+byte ``l4_off`` = ``meta.csum.l4_off`` and its checksum ``HC`` is the 16-bit
+word at ``l4_off`` + 16 (TCP) or ``l4_off`` + 6 (UDP). The checksum is updated
+by RFC 1624 equation 3::
+
+  HC' = ~(~HC + ~m + m')
+
+All additions are one's-complement (end-around carry) on 16 bits. ``m`` is
+``meta.csum.l4_sum``, the sum that the parser recorded over the covered fields
+of the incoming frame, and ``m'`` is the same sum over the covered fields of the
+image as it reaches the deparser. The covered fields are:
+
+- the IP source and destination addresses, 8 bytes at ``ip_off`` + 12 for IPv4
+  or 32 bytes at ``ip_off`` + 8 for IPv6, and only when ``ip_kind`` is not
+  IpNone
+- the L4 source and destination ports, 4 bytes at ``l4_off``
+
+Each covered field is summed as 16-bit words in network order from its own
+first byte, so an odd ``ip_off`` or ``l4_off`` is allowed. Changes to any other
+byte covered by the L4 checksum (the pseudo-header length or the L4 payload)
+are not reflected.
+
+UDP has two extra rules. A zero incoming ``HC`` means that no checksum is in
+use, so it is sent as zero without an update. A nonzero incoming ``HC`` whose
+update gives 0x0000 is sent as 0xFFFF. A 0xFFFF checksum of an unchanged packet
+therefore stays 0xFFFF. A TCP result is sent as computed.
+
+Slot kinds
+^^^^^^^^^^
+
+=========  ====================================================================
+Kind       Result
+=========  ====================================================================
+SlotPkt    rebuilt and sent on the lane of ``meta.port``
+SlotPkt    with the drop flag set and the mirror flag clear, not sent, counted
+           as TxDropAction
+SlotPkt    with both drop and mirror set, rebuilt and sent with both flags
+SlotPkt    with a rebuilt length of zero, not sent, counted as TxDropAction
+SlotDrop   not sent, counted as TxDropParse
+SlotPunt   the original frame, bytes 0 to ``frame_len`` - 1 unchanged, sent
+           to ``cpu_port`` and ``cpu_queue``
+SlotCtrl   one control response, nothing sent
+SlotScrub  nothing
+SlotNone   nothing
+=========  ====================================================================
+
+Every frame slot (Pkt, Drop and Punt) is retired to the epoch tracking once,
+after its configuration has been read. A frame that is sent or not sent frees
+``ceil(frame_len / 64)`` words of its port buffer and returns one credit of its
+lane. This happens in frame order per lane, once the last beat of a sent frame
+has been read out, and when a frame that is not sent reaches the head of its
+lane. A control slot gives one response with the status in
+``meta.ctrl.status`` and the data ``{W11, W10, W9, W8}`` (W8 in bits [31:0]).
+
+Egress metadata
+^^^^^^^^^^^^^^^
+
+``tx_tuser_o`` is constant over the beats of a frame except ``sof``, which is
+set on the first beat only.
+
+====================  ============================  ===========================
+Field                 Packets                       Punts
+====================  ============================  ===========================
+``egress_port``       B2                            ``cpu_port``
+``queue``             B3 bits [3:0]                 ``cpu_queue``
+``drop``              B4 bit 0                      0
+``mirror``            B4 bit 1                      0
+``mirror_session``    B5                            0
+``ingress_port``      ``meta.port``                 ``meta.port``
+``ts_ingress``        ``meta.ts_ingress``           ``meta.ts_ingress``
+``perr``              ``meta.perr``                 ``meta.perr``
+====================  ============================  ===========================
+
+Lanes and timing
+^^^^^^^^^^^^^^^^
+
+Egress lane ``k`` carries the frames of ingress port ``k`` in arrival order.
+Inside a frame a lane sends one beat per cycle while ``tx_tready_i`` is high,
+and ``tkeep`` is all ones on every beat except the ``tlast`` beat, where it is
+contiguous from byte 0. A lane holds up to 64 frames, one per credit. A lane
+whose ``tx_tready_i`` is low stops only its own frames.
+
+The latency below is fixed up to the header row write. After it, a lane starts
+a frame as soon as its header row has been read and the first 256 payload bytes
+(or the whole payload, if shorter) have arrived from the port buffer, so the
+last two figures grow when the buffer refuses payload reads.
+
+=================================================  ========
+Path                                               Cycles
+=================================================  ========
+``slot_i`` to header row write                     10
+header row read to first egress beat, idle lane    3 to 5
+``slot_i`` to first egress beat, idle lane         14 to 16
+=================================================  ========

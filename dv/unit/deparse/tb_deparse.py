@@ -1,0 +1,1027 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, Timer, with_timeout
+
+import deparse_model as model
+
+PORTS = 4
+IMAGE_BYTES = 256
+BEAT_BYTES = 32
+WORD_BYTES = 64
+BUF_WORDS = 512
+BUF_ADDR_W = 9
+TX_USER_W = 63
+DROP_EVT_W = 5
+CTRL_RSP_W = 133
+CREDITS = 64
+MTU = 9216
+PERIOD_NS = 2
+
+SLOT_NONE, SLOT_PKT, SLOT_DROP, SLOT_PUNT, SLOT_CTRL, SLOT_SCRUB = range(6)
+TX_DROP_PARSE, TX_DROP_ACTION = 0, 1
+CFG_HDR_ID, CFG_GLOBAL = 3, 4
+
+META_FIELDS = [
+    ("kind", 3), ("epoch", 1), ("port", 2), ("hdr_valid", 64), ("perr", 3),
+    ("payload_off", 9), ("frame_len", 14), ("buf_ptr", 9), ("ts_ingress", 32),
+    ("ts_pipe", 32), ("ip_kind", 2), ("ip_off", 8), ("l4_kind", 2), ("l4_off", 8),
+    ("l4_sum", 16), ("stage", 4), ("op", 4), ("array", 1), ("clear", 1), ("index", 16),
+    ("status", 4),
+]
+PHV_BITS = 64 * 8 + 64 * 16 + 64 * 32
+
+
+def pack(fields, values):
+    out = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        assert 0 <= value < (1 << width), f"{name}={value} does not fit {width} bits"
+        out = (out << width) | value
+    return out
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+def user_fields(user):
+    return {
+        "sof": field(user, 0, 1), "egress_port": field(user, 1, 8), "queue": field(user, 9, 4),
+        "drop": field(user, 13, 1), "mirror": field(user, 14, 1),
+        "mirror_session": field(user, 15, 8), "ingress_port": field(user, 23, 2),
+        "ts_ingress": field(user, 25, 32), "perr": field(user, 57, 3),
+        "reserved": field(user, 60, 3),
+    }
+
+
+class Item:
+    """One slot and what must come out of it."""
+
+    def __init__(self, kind, lane=0, epoch=0):
+        self.kind = kind
+        self.lane = lane
+        self.epoch = epoch
+        self.image = bytes(IMAGE_BYTES)
+        self.hdr_valid = 0
+        self.containers_b = {}
+        self.words = {}
+        self.csum = {"ip_kind": 0, "ip_off": 0, "l4_kind": 0, "l4_off": 0, "l4_sum": 0}
+        self.frame = b""
+        self.payload_off = 0
+        self.perr = 0
+        self.ts = 0
+        self.ctrl = {}
+        self.expected = None
+        self.expected_user = None
+        self.discard_reason = None
+        self.buf_ptr = 0
+        self.sent_cycle = None
+        self.first_beat_cycle = None
+
+    def phv(self):
+        value = 0
+        for index, byte in self.containers_b.items():
+            value |= byte << (8 * index)
+        for j in range(64):
+            word = int.from_bytes(self.image[4 * j:4 * j + 4], "big")
+            word = self.words.get(j, word)
+            value |= word << (64 * 8 + 64 * 16 + 32 * j)
+        return value
+
+    def slot(self):
+        meta = {
+            "kind": self.kind, "epoch": self.epoch, "port": self.lane,
+            "hdr_valid": self.hdr_valid, "perr": self.perr, "payload_off": self.payload_off,
+            "frame_len": len(self.frame), "buf_ptr": self.buf_ptr, "ts_ingress": self.ts,
+            "ts_pipe": self.ts + 7,
+        }
+        meta.update(self.csum)
+        meta.update(self.ctrl)
+        return (pack(META_FIELDS, meta) << PHV_BITS) | self.phv()
+
+    def blocks(self):
+        return max(1, -(-len(self.frame) // WORD_BYTES))
+
+
+class Config:
+    def __init__(self, hdr_ids, cpu_port=0, cpu_queue=0):
+        self.hdr_ids = list(hdr_ids)
+        self.cpu_port = cpu_port
+        self.cpu_queue = cpu_queue
+
+
+def finish_item(item, cfg):
+    """Fills in the expected result from the model."""
+    b = item.containers_b
+    if item.kind == SLOT_PKT:
+        drop = b.get(4, 0) & 1
+        mirror = (b.get(4, 0) >> 1) & 1
+        item.expected_user = {
+            "egress_port": b.get(2, 0), "queue": b.get(3, 0) & 0xF, "drop": drop,
+            "mirror": mirror, "mirror_session": b.get(5, 0), "ingress_port": item.lane,
+            "ts_ingress": item.ts, "perr": item.perr, "reserved": 0,
+        }
+        if drop and not mirror:
+            item.discard_reason = TX_DROP_ACTION
+        else:
+            out = model.rebuild(item.image, cfg.hdr_ids, item.hdr_valid, item.csum, item.frame,
+                                item.payload_off)
+            if out:
+                item.expected = out
+            else:
+                item.discard_reason = TX_DROP_ACTION
+    elif item.kind == SLOT_PUNT:
+        item.expected = item.frame
+        item.expected_user = {
+            "egress_port": cfg.cpu_port, "queue": cfg.cpu_queue, "drop": 0, "mirror": 0,
+            "mirror_session": 0, "ingress_port": item.lane, "ts_ingress": item.ts,
+            "perr": item.perr, "reserved": 0,
+        }
+    elif item.kind == SLOT_DROP:
+        item.discard_reason = TX_DROP_PARSE
+    return item
+
+
+class Bench:
+    def __init__(self, dut, seed, refuse=0.3, ready=(0.7, 0.7, 0.7, 0.7), idle=0.2):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.refuse = refuse
+        self.ready = list(ready)
+        self.idle = idle
+        self.cycle = 0
+        self.configs = [Config([0] * IMAGE_BYTES), Config([0] * IMAGE_BYTES)]
+        self.mem = [bytearray(BUF_WORDS * WORD_BYTES) for _ in range(PORTS)]
+        self.alloc_ptr = [0] * PORTS
+        self.alloc_used = [0] * PORTS
+        self.allocated = [[] for _ in range(PORTS)]
+        self.credits = [CREDITS] * PORTS
+        self.pending = []
+        self.last_lane = None
+        self.send_order = [[] for _ in range(PORTS)]
+        self.tx_expect = [[] for _ in range(PORTS)]
+        self.drop_expect = [[] for _ in range(PORTS)]
+        self.free_expect = [[] for _ in range(PORTS)]
+        self.ctrl_expect = []
+        self.retire_expect = [0, 0]
+        self.retired = [0, 0]
+        self.returns = [[] for _ in range(PORTS)]
+        self.open_frame = [None] * PORTS
+        self.prev_stall = [None] * PORTS
+        self.bubbles = 0
+        self.errors = []
+        self.done_frames = 0
+        self.latencies = []
+        self.hold_lane = None
+        self.sent = []
+
+    # setup
+
+    async def start(self):
+        dut = self.dut
+        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_gnt_i, dut.pay_rvalid_i,
+                    dut.pay_rdata_i, dut.tx_tready_i):
+            sig.value = 0
+        dut.rst_ni.value = 0
+        await Timer(1, "ns")
+        cocotb.start_soon(Clock(dut.clk_i, PERIOD_NS, unit="ns").start())
+        await ClockCycles(dut.clk_i, 3)
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        await ClockCycles(dut.clk_i, 2)
+
+    async def configure(self, bank, cfg):
+        dut = self.dut
+        self.configs[bank] = cfg
+        await FallingEdge(dut.clk_i)
+        for index in range(16):
+            data = 0
+            for i in range(16):
+                data |= cfg.hdr_ids[16 * index + i] << (6 * i)
+            dut.cfg_i.value = self.cfg_word(CFG_HDR_ID, index, data)
+            await FallingEdge(dut.clk_i)
+            dut.cfg_i.value = 0
+            if self.rng.random() < 0.5:
+                await FallingEdge(dut.clk_i)
+        dut.cfg_i.value = self.cfg_word(CFG_GLOBAL, 0, cfg.cpu_port | (cfg.cpu_queue << 8))
+        await FallingEdge(dut.clk_i)
+        dut.cfg_i.value = 0
+        await FallingEdge(dut.clk_i)
+        dut.commit_i.value = 0b100 | (bank << 1)
+        await FallingEdge(dut.clk_i)
+        dut.commit_i.value = 0
+        assert int(dut.commit_busy_o.value) == 1, "busy not raised the cycle after load"
+        await FallingEdge(dut.clk_i)
+        assert int(dut.commit_busy_o.value) == 0, "busy still high after a flop copy"
+
+    @staticmethod
+    def cfg_word(target, index, data):
+        fields = [("valid", 1), ("stage", 4), ("target", 5), ("index", 16), ("chunk", 5),
+                  ("last", 1), ("data", 96)]
+        return pack(fields, {"valid": 1, "target": target, "index": index, "chunk": 0,
+                             "last": 1, "data": data})
+
+    # traffic
+
+    def add(self, item):
+        if item.kind in (SLOT_PKT, SLOT_DROP, SLOT_PUNT):
+            finish_item(item, self.configs[item.epoch])
+        self.pending.append(item)
+
+    def place(self, item):
+        lane = item.lane
+        words = item.blocks()
+        if self.alloc_used[lane] + words > BUF_WORDS:
+            return False
+        item.buf_ptr = self.alloc_ptr[lane]
+        data = item.frame + bytes(words * WORD_BYTES - len(item.frame))
+        for w in range(words):
+            addr = (item.buf_ptr + w) % BUF_WORDS
+            self.mem[lane][addr * WORD_BYTES:(addr + 1) * WORD_BYTES] = \
+                data[w * WORD_BYTES:(w + 1) * WORD_BYTES]
+        self.alloc_ptr[lane] = (self.alloc_ptr[lane] + words) % BUF_WORDS
+        self.alloc_used[lane] += words
+        self.allocated[lane].append((item.buf_ptr, words))
+        return True
+
+    def pick(self):
+        if self.rng.random() < self.idle:
+            return None
+        for index, item in enumerate(self.pending[:8]):
+            if item.kind in (SLOT_PKT, SLOT_DROP, SLOT_PUNT):
+                if item.lane == self.last_lane or self.credits[item.lane] == 0:
+                    continue
+                if any(p.lane == item.lane and p.kind in (SLOT_PKT, SLOT_DROP, SLOT_PUNT)
+                       for p in self.pending[:index]):
+                    continue
+                if not self.place(item):
+                    continue
+                self.credits[item.lane] -= 1
+                self.last_lane = item.lane
+            else:
+                if any(p.kind in (SLOT_CTRL, SLOT_SCRUB, SLOT_NONE) for p in self.pending[:index]):
+                    continue
+                self.last_lane = None
+            return self.pending.pop(index)
+        self.last_lane = None
+        return None
+
+    def issue(self, item):
+        item.sent_cycle = self.cycle
+        self.sent.append(item)
+        if item.kind in (SLOT_PKT, SLOT_DROP, SLOT_PUNT):
+            self.retire_expect[item.epoch] += 1
+            self.free_expect[item.lane].append(item)
+            if item.expected is not None:
+                self.tx_expect[item.lane].append(item)
+            else:
+                self.drop_expect[item.lane].append(item)
+        elif item.kind == SLOT_CTRL:
+            status = item.ctrl.get("status", 0)
+            data = sum(item.words.get(8 + i, 0) << (32 * i) for i in range(4))
+            self.ctrl_expect.append((status, data))
+        return item.slot()
+
+    # one cycle, sampled and driven at the falling edge
+
+    def step(self):
+        dut = self.dut
+        rng = self.rng
+        self.cycle += 1
+        pay_req = int(dut.pay_req_o.value)
+        pay_addr = int(dut.pay_addr_o.value)
+        tvalid = int(dut.tx_tvalid_o.value)
+        tdata = int(dut.tx_tdata_o.value)
+        tkeep = int(dut.tx_tkeep_o.value)
+        tlast = int(dut.tx_tlast_o.value)
+        tuser = int(dut.tx_tuser_o.value)
+        free_valid = int(dut.free_valid_o.value)
+        free_blocks = int(dut.free_blocks_o.value)
+        credit = int(dut.credit_return_o.value)
+        drops = int(dut.drop_evt_o.value)
+        rsp = int(dut.ctrl_rsp_o.value)
+
+        if int(dut.retire_valid_o.value):
+            self.retired[int(dut.retire_bank_o.value)] += 1
+        if rsp >> (CTRL_RSP_W - 1):
+            if not self.ctrl_expect:
+                self.errors.append("unexpected control response")
+            else:
+                status, data = self.ctrl_expect.pop(0)
+                got = (field(rsp, 128, 4), field(rsp, 0, 128))
+                if got != (status, data):
+                    self.errors.append(f"control response {got}, expected {(status, data)}")
+
+        gnt = 0
+        rvalid = 0
+        rdata = 0
+        ready = 0
+        for lane in range(PORTS):
+            # port buffer read port
+            due = [r for r in self.returns[lane] if r[0] == self.cycle]
+            self.returns[lane] = [r for r in self.returns[lane] if r[0] > self.cycle]
+            if due:
+                rvalid |= 1 << lane
+                rdata |= due[0][1] << (512 * lane)
+            if (pay_req >> lane) & 1 and rng.random() >= self.refuse:
+                addr = field(pay_addr, BUF_ADDR_W * lane, BUF_ADDR_W)
+                if not self.readable(lane, addr):
+                    self.errors.append(f"lane {lane} reads word {addr} outside its frames")
+                gnt |= 1 << lane
+                word = int.from_bytes(self.mem[lane][addr * WORD_BYTES:(addr + 1) * WORD_BYTES],
+                                      "little")
+                self.returns[lane].append((self.cycle + 2, word))
+
+            # traffic manager
+            valid = (tvalid >> lane) & 1
+            beat = (field(tdata, 256 * lane, 256), field(tkeep, 32 * lane, 32),
+                    (tlast >> lane) & 1, field(tuser, TX_USER_W * lane, TX_USER_W))
+            stall = self.prev_stall[lane]
+            if stall is not None:
+                if not valid:
+                    self.errors.append(f"lane {lane} dropped tvalid while stalled")
+                elif beat != stall:
+                    self.errors.append(f"lane {lane} changed a stalled beat")
+            if self.open_frame[lane] is not None and not valid:
+                self.bubbles += 1
+            take = rng.random() < self.ready[lane] and lane != self.hold_lane
+            if take:
+                ready |= 1 << lane
+            if valid and take:
+                self.accept(lane, beat)
+            self.prev_stall[lane] = beat if valid and not take else None
+
+            # frame completion
+            if (free_valid >> lane) & 1:
+                blocks = field(free_blocks, 10 * lane, 10)
+                self.complete(lane, blocks)
+            if ((free_valid ^ credit) >> lane) & 1:
+                self.errors.append(f"lane {lane} credit and free apart")
+            if (credit >> lane) & 1:
+                self.credits[lane] += 1
+            evt = field(drops, DROP_EVT_W * lane, DROP_EVT_W)
+            if evt >> 4:
+                self.drop_event(lane, field(evt, 2, 2), field(evt, 0, 2))
+
+        dut.pay_gnt_i.value = gnt
+        dut.pay_rvalid_i.value = rvalid
+        dut.pay_rdata_i.value = rdata
+        dut.tx_tready_i.value = ready
+        item = self.pick()
+        dut.slot_i.value = self.issue(item) if item is not None else 0
+
+    def readable(self, lane, addr):
+        for ptr, words in self.allocated[lane]:
+            offset = (addr - ptr) % BUF_WORDS
+            if offset < words or offset == BUF_WORDS - 1:
+                return True
+        return False
+
+    def accept(self, lane, beat):
+        data, keep, last, user = beat
+        fields = user_fields(user)
+        frame = self.open_frame[lane]
+        if frame is None:
+            if not fields["sof"]:
+                self.errors.append(f"lane {lane} first beat without sof")
+            if not self.tx_expect[lane]:
+                self.errors.append(f"lane {lane} sent an unexpected frame")
+                return
+            item = self.tx_expect[lane][0]
+            item.first_beat_cycle = self.cycle
+            frame = {"item": item, "data": b"", "user": user & ~1}
+            self.open_frame[lane] = frame
+        else:
+            if fields["sof"]:
+                self.errors.append(f"lane {lane} sof inside a frame")
+            if user & ~1 != frame["user"]:
+                self.errors.append(f"lane {lane} tuser changed inside a frame")
+        if not last and keep != (1 << BEAT_BYTES) - 1:
+            self.errors.append(f"lane {lane} partial tkeep before tlast")
+        if last and (keep == 0 or keep & (keep + 1)):
+            self.errors.append(f"lane {lane} bad tkeep {keep:#x} on tlast")
+        count = bin(keep).count("1")
+        frame["data"] += data.to_bytes(BEAT_BYTES, "little")[:count]
+        if last:
+            item = self.tx_expect[lane].pop(0)
+            self.open_frame[lane] = None
+            got_user = user_fields(frame["user"])
+            got_user.pop("sof")
+            if frame["data"] != item.expected:
+                pairs = zip(frame["data"], item.expected)
+                first = next((i for i, (a, b) in enumerate(pairs) if a != b), None)
+                self.errors.append(
+                    f"lane {lane} frame differs: got {len(frame['data'])} bytes, expected "
+                    f"{len(item.expected)}, first difference at {first}")
+            if got_user != item.expected_user:
+                self.errors.append(f"lane {lane} tuser {got_user}, expected {item.expected_user}")
+            item.received = frame["data"]
+            self.latencies.append(item.first_beat_cycle - item.sent_cycle)
+            self.done_frames += 1
+
+    def complete(self, lane, blocks):
+        if not self.free_expect[lane]:
+            self.errors.append(f"lane {lane} free without a frame")
+            return
+        item = self.free_expect[lane].pop(0)
+        if blocks != item.blocks():
+            self.errors.append(f"lane {lane} freed {blocks} words, expected {item.blocks()}")
+        ptr, words = self.allocated[lane].pop(0)
+        assert ptr == item.buf_ptr
+        self.alloc_used[lane] -= words
+        # poison freed words so that a late read shows up as corrupt data
+        for w in range(words):
+            addr = (ptr + w) % BUF_WORDS
+            self.mem[lane][addr * WORD_BYTES:(addr + 1) * WORD_BYTES] = \
+                bytes(self.rng.getrandbits(8) for _ in range(WORD_BYTES))
+
+    def drop_event(self, lane, port, reason):
+        if port != lane:
+            self.errors.append(f"lane {lane} drop event names port {port}")
+        if not self.drop_expect[lane]:
+            self.errors.append(f"lane {lane} unexpected drop event")
+            return
+        item = self.drop_expect[lane].pop(0)
+        if reason != item.discard_reason:
+            self.errors.append(f"lane {lane} drop reason {reason}, expected {item.discard_reason}")
+
+    async def reset(self, cycles=3):
+        """Resets in mid-traffic; frames already issued are abandoned."""
+        dut = self.dut
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 0
+        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_gnt_i, dut.pay_rvalid_i,
+                    dut.tx_tready_i):
+            sig.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            for sig in (dut.tx_tvalid_o, dut.pay_req_o, dut.free_valid_o, dut.credit_return_o,
+                        dut.retire_valid_o, dut.commit_busy_o):
+                assert int(sig.value) == 0, f"{sig._name} active in reset"
+            assert int(dut.ctrl_rsp_o.value) >> (CTRL_RSP_W - 1) == 0, "response in reset"
+        dut.rst_ni.value = 1
+        self.configs = [Config([0] * IMAGE_BYTES), Config([0] * IMAGE_BYTES)]
+        self.alloc_ptr = [0] * PORTS
+        self.alloc_used = [0] * PORTS
+        self.allocated = [[] for _ in range(PORTS)]
+        self.credits = [CREDITS] * PORTS
+        self.last_lane = None
+        self.tx_expect = [[] for _ in range(PORTS)]
+        self.drop_expect = [[] for _ in range(PORTS)]
+        self.free_expect = [[] for _ in range(PORTS)]
+        self.ctrl_expect = []
+        self.retire_expect = [0, 0]
+        self.retired = [0, 0]
+        self.returns = [[] for _ in range(PORTS)]
+        self.open_frame = [None] * PORTS
+        self.prev_stall = [None] * PORTS
+
+    def idle_state(self):
+        return (not self.pending and all(not q for q in self.tx_expect)
+                and all(not q for q in self.free_expect) and all(not q for q in self.drop_expect)
+                and not self.ctrl_expect)
+
+    async def run(self, limit=200000):
+        dut = self.dut
+
+        async def body():
+            while not self.idle_state():
+                await FallingEdge(dut.clk_i)
+                self.step()
+                assert len(self.errors) == 0, self.errors[:5]
+            for _ in range(50):
+                await FallingEdge(dut.clk_i)
+                self.step()
+            assert not self.errors, self.errors[:5]
+            assert self.retired == self.retire_expect, \
+                f"retired {self.retired}, expected {self.retire_expect}"
+            assert self.credits == [CREDITS] * PORTS, f"credits {self.credits}"
+            dut._log.info("%d frames sent, %d cycles, latency %s..%s, %d bubbles", self.done_frames,
+                          self.cycle, min(self.latencies, default=None),
+                          max(self.latencies, default=None), self.bubbles)
+
+        await with_timeout(body(), limit * PERIOD_NS, "ns")
+
+
+# stimulus helpers
+
+def random_item(rng, lane, cfg_epoch=0, payload=(0, 600), hdr_bits=None):
+    item = Item(SLOT_PKT, lane, cfg_epoch)
+    item.image = bytes(rng.getrandbits(8) for _ in range(IMAGE_BYTES))
+    item.hdr_valid = hdr_bits if hdr_bits is not None else rng.getrandbits(64)
+    item.payload_off = rng.randrange(0, 257)
+    plen = rng.randrange(*payload)
+    item.frame = bytes(rng.getrandbits(8) for _ in range(max(60, item.payload_off + plen)))
+    item.containers_b = {2: rng.getrandbits(8), 3: rng.getrandbits(4), 4: 0,
+                         5: rng.getrandbits(8)}
+    item.ts = rng.getrandbits(32)
+    item.perr = rng.randrange(7)
+    return item
+
+
+async def setup(dut, seed, **kwargs):
+    bench = Bench(dut, seed, **kwargs)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def compaction_random(dut):
+    bench = await setup(dut, 21)
+    rng = bench.rng
+    cfg = Config([rng.randrange(64) for _ in range(IMAGE_BYTES)])
+    await bench.configure(0, cfg)
+    patterns = [0, (1 << 64) - 1, 1, 1 << 63]
+    for n in range(160):
+        bits = patterns[n] if n < len(patterns) else None
+        if bits is None and rng.random() < 0.3:
+            bits = rng.getrandbits(64) & rng.getrandbits(64)
+        bench.add(random_item(rng, rng.randrange(PORTS), hdr_bits=bits))
+    await bench.run()
+    assert bench.done_frames == 160
+    assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"
+
+
+# structured header layout: image offset, length and header id of each slot
+ETH, VLAN0, VLAN1, IPV4, IPV4_OPT, IPV6, TCP, TCP_OPT, UDP, TRAILER = (
+    (0, 14, 0), (14, 4, 1), (18, 4, 6), (22, 20, 2), (42, 40, 10), (82, 40, 3), (122, 20, 4),
+    (142, 40, 20), (182, 8, 5), (190, 66, 7))
+
+
+def layout_config(cpu_port=0x41, cpu_queue=5):
+    ids = [63] * IMAGE_BYTES
+    for start, length, hid in (ETH, VLAN0, VLAN1, IPV4, IPV6, TCP, UDP, TRAILER):
+        for k in range(start, start + length):
+            ids[k] = hid
+    for start, _, hid in (IPV4_OPT, TCP_OPT):
+        for k in range(40):
+            ids[start + k] = hid + k // 4
+    return Config(ids, cpu_port, cpu_queue)
+
+
+def parse_frame(frame, lane, rng):
+    """Fills the image the way the parse graph of the layout would."""
+    item = Item(SLOT_PKT, lane)
+    image = bytearray(rng.getrandbits(8) for _ in range(IMAGE_BYTES))
+    valid = 0
+
+    def put(slot, offset, length, hid=None):
+        nonlocal valid
+        image[slot[0]:slot[0] + length] = frame[offset:offset + length]
+        if hid is None:
+            valid |= 1 << slot[2]
+        return offset + length
+
+    pos = put(ETH, 0, 14)
+    ethertype = int.from_bytes(frame[12:14], "big")
+    for tag in (VLAN0, VLAN1):
+        if ethertype != 0x8100:
+            break
+        ethertype = int.from_bytes(frame[pos + 2:pos + 4], "big")
+        pos = put(tag, pos, 4)
+    csum = {"ip_kind": 0, "ip_off": 0, "l4_kind": 0, "l4_off": 0, "l4_sum": 0}
+    ip_frame = pos
+    proto = None
+    if ethertype == 0x0800:
+        ihl = frame[pos] & 0xF
+        put(IPV4, pos, 20)
+        for chunk in range((ihl - 5)):
+            image[IPV4_OPT[0] + 4 * chunk:IPV4_OPT[0] + 4 * chunk + 4] = \
+                frame[pos + 20 + 4 * chunk:pos + 24 + 4 * chunk]
+            valid |= 1 << (IPV4_OPT[2] + chunk)
+        proto = frame[pos + 9]
+        pos += 4 * ihl
+        csum.update(ip_kind=model.IP_V4, ip_off=IPV4[0])
+    elif ethertype == 0x86DD:
+        proto = frame[pos + 6]
+        pos = put(IPV6, pos, 40)
+        csum.update(ip_kind=model.IP_V6, ip_off=IPV6[0])
+    l4_frame = pos
+    if proto == 6:
+        doff = frame[pos + 12] >> 4
+        put(TCP, pos, 20)
+        for chunk in range(doff - 5):
+            image[TCP_OPT[0] + 4 * chunk:TCP_OPT[0] + 4 * chunk + 4] = \
+                frame[pos + 20 + 4 * chunk:pos + 24 + 4 * chunk]
+            valid |= 1 << (TCP_OPT[2] + chunk)
+        pos += 4 * doff
+        csum.update(l4_kind=model.L4_TCP, l4_off=TCP[0])
+    elif proto == 17:
+        pos = put(UDP, pos, 8)
+        csum.update(l4_kind=model.L4_UDP, l4_off=UDP[0])
+    if csum["l4_kind"]:
+        csum["l4_sum"] = model.covered_sum(frame, csum["ip_kind"], ip_frame, l4_frame)
+    item.image = bytes(image)
+    item.hdr_valid = valid
+    item.csum = csum
+    item.frame = frame
+    item.payload_off = pos
+    item.containers_b = {2: rng.getrandbits(8), 3: rng.getrandbits(4), 4: 0,
+                         5: rng.getrandbits(8)}
+    item.ts = rng.getrandbits(32)
+    return item
+
+
+def rewrite(item, rng, addrs=True, ports=True, ttl=True, push_vlan=False, pop_vlan=False):
+    image = bytearray(item.image)
+    ip_off = item.csum["ip_off"]
+    if item.csum["ip_kind"] == model.IP_V4:
+        if addrs:
+            image[ip_off + 12:ip_off + 20] = bytes(rng.getrandbits(8) for _ in range(8))
+        if ttl:
+            image[ip_off + 8] = (image[ip_off + 8] - 1) & 0xFF
+    elif item.csum["ip_kind"] == model.IP_V6:
+        if addrs:
+            image[ip_off + 8:ip_off + 40] = bytes(rng.getrandbits(8) for _ in range(32))
+        if ttl:
+            image[ip_off + 7] = (image[ip_off + 7] - 1) & 0xFF
+    if ports and item.csum["l4_kind"]:
+        l4 = item.csum["l4_off"]
+        image[l4:l4 + 4] = bytes(rng.getrandbits(8) for _ in range(4))
+    vlan0 = 1 << VLAN0[2]
+    if push_vlan and not item.hdr_valid & vlan0:
+        image[VLAN0[0]:VLAN0[0] + 2] = rng.getrandbits(12).to_bytes(2, "big")
+        image[VLAN0[0] + 2:VLAN0[0] + 4] = image[12:14]
+        image[12:14] = b"\x81\x00"
+        item.hdr_valid |= vlan0
+    elif pop_vlan and item.hdr_valid & vlan0 and not item.hdr_valid & (1 << VLAN1[2]):
+        image[12:14] = image[VLAN0[0] + 2:VLAN0[0] + 4]
+        item.hdr_valid &= ~vlan0
+    item.image = bytes(image)
+    return item
+
+
+def scapy_frame(rng, kind, payload_len, vlans=0, ip_options=False, tcp_options=False,
+                udp_zero=False):
+    from scapy.layers.inet import IP, TCP as ScapyTCP, UDP as ScapyUDP
+    from scapy.layers.inet6 import IPv6
+    from scapy.layers.l2 import Dot1Q, Ether
+    from scapy.packet import Raw
+
+    pkt = Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
+    for _ in range(vlans):
+        pkt = pkt / Dot1Q(vlan=rng.randrange(4096))
+    if kind.startswith("v6"):
+        pkt = pkt / IPv6(src=f"2001:db8::{rng.randrange(1, 65535):x}",
+                         dst=f"2001:db8:1::{rng.randrange(1, 65535):x}", hlim=rng.randrange(2, 255))
+    else:
+        opts = b""
+        if ip_options:
+            opts = bytes([1] * (4 * rng.randrange(1, 11)))
+        pkt = pkt / IP(src=f"10.{rng.randrange(256)}.{rng.randrange(256)}.{rng.randrange(256)}",
+                       dst=f"192.168.{rng.randrange(256)}.{rng.randrange(256)}",
+                       ttl=rng.randrange(2, 255), options=opts, id=rng.randrange(65536))
+    payload = bytes(rng.getrandbits(8) for _ in range(payload_len))
+    if kind.endswith("tcp"):
+        opts = [("NOP", None)] * (4 * rng.randrange(1, 11)) if tcp_options else []
+        pkt = pkt / ScapyTCP(sport=rng.randrange(65536), dport=rng.randrange(65536),
+                             seq=rng.getrandbits(32), options=opts) / Raw(payload)
+    else:
+        pkt = pkt / ScapyUDP(sport=rng.randrange(65536), dport=rng.randrange(65536)) / Raw(payload)
+        if udp_zero:
+            pkt[ScapyUDP].chksum = 0
+    frame = bytes(pkt)
+    if len(frame) < 60:
+        frame += bytes(60 - len(frame))
+    return frame
+
+
+def scapy_check(data):
+    """Recomputes the checksums of an egress frame with scapy."""
+    from scapy.layers.inet import IP, TCP as ScapyTCP, UDP as ScapyUDP
+    from scapy.layers.inet6 import IPv6
+    from scapy.layers.l2 import Ether
+
+    pkt = Ether(data)
+    problems = []
+    if IP in pkt:
+        fresh = pkt.copy()
+        del fresh[IP].chksum
+        fresh = Ether(bytes(fresh))
+        if fresh[IP].chksum != pkt[IP].chksum:
+            problems.append(f"ip checksum {pkt[IP].chksum:#x}, scapy {fresh[IP].chksum:#x}")
+    for layer in (ScapyTCP, ScapyUDP):
+        if layer in pkt and (IP in pkt or IPv6 in pkt):
+            if layer is ScapyUDP and pkt[layer].chksum == 0:
+                continue
+            fresh = pkt.copy()
+            del fresh[layer].chksum
+            fresh = Ether(bytes(fresh))
+            if fresh[layer].chksum != pkt[layer].chksum:
+                problems.append(f"{layer.__name__} checksum {pkt[layer].chksum:#x}, "
+                                f"scapy {fresh[layer].chksum:#x}")
+    return problems
+
+
+@cocotb.test()
+async def checksums_scapy(dut):
+    bench = await setup(dut, 22)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    items = []
+    kinds = ["v4tcp", "v4udp", "v6tcp", "v6udp"]
+    for n in range(120):
+        kind = kinds[n % 4]
+        frame = scapy_frame(rng, kind, rng.randrange(0, 300), vlans=rng.choice([0, 0, 1, 2]),
+                            ip_options=rng.random() < 0.3, tcp_options=rng.random() < 0.3)
+        item = parse_frame(frame, rng.randrange(PORTS), rng)
+        rewrite(item, rng, addrs=rng.random() < 0.7, ports=rng.random() < 0.7,
+                ttl=rng.random() < 0.7, push_vlan=rng.random() < 0.2, pop_vlan=rng.random() < 0.2)
+        bench.add(item)
+        items.append(item)
+    await bench.run()
+    problems = []
+    for item in items:
+        problems += scapy_check(item.received)
+    assert not problems, problems[:5]
+
+
+@cocotb.test()
+async def udp_checksum_rules(dut):
+    from scapy.layers.inet import UDP as ScapyUDP
+    from scapy.layers.l2 import Ether
+
+    bench = await setup(dut, 23)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    cases = []
+
+    # a zero checksum stays zero after an address and port rewrite
+    for kind in ("v4udp", "v6udp"):
+        frame = scapy_frame(rng, kind, 40, udp_zero=True)
+        item = rewrite(parse_frame(frame, 0, rng), rng)
+        cases.append(("zero", item))
+
+    # a packet that carries 0xFFFF and is not changed keeps it
+    for lane in range(2):
+        while True:
+            frame = bytearray(scapy_frame(rng, "v4udp", 40))
+            csum_at = 14 + 20 + 6
+            frame[csum_at:csum_at + 2] = b"\x00\x00"
+            frame[-2:] = b"\x00\x00"
+            fresh = Ether(bytes(frame))
+            del fresh[ScapyUDP].chksum
+            frame[-2:] = Ether(bytes(fresh))[ScapyUDP].chksum.to_bytes(2, "big")
+            frame[csum_at:csum_at + 2] = b"\xff\xff"
+            fresh = Ether(bytes(frame))
+            del fresh[ScapyUDP].chksum
+            if Ether(bytes(fresh))[ScapyUDP].chksum == 0xFFFF:
+                break
+        cases.append(("ffff", parse_frame(bytes(frame), lane + 1, rng)))
+
+    # a rewrite whose result is 0x0000 goes out as 0xFFFF
+    for lane in range(2):
+        while True:
+            frame = scapy_frame(rng, "v4udp", 40)
+            item = parse_frame(frame, 3 - lane, rng)
+            udp_len = int.from_bytes(frame[38:40], "big")
+            pseudo = frame[26:34] + b"\x00\x11" + udp_len.to_bytes(2, "big")
+            udp = bytearray(frame[34:34 + udp_len])
+            udp[0:2] = b"\x00\x00"
+            udp[6:8] = b"\x00\x00"
+            data = pseudo + bytes(udp) + b"\x00"
+            rest = model.ones_sum([int.from_bytes(data[i:i + 2], "big")
+                                   for i in range(0, len(pseudo) + udp_len, 2)])
+            port = (~rest) & 0xFFFF
+            if port not in (0, 0xFFFF):
+                break
+        image = bytearray(item.image)
+        image[item.csum["l4_off"]:item.csum["l4_off"] + 2] = port.to_bytes(2, "big")
+        item.image = bytes(image)
+        cases.append(("zero-result", item))
+
+    for _, item in cases:
+        bench.add(item)
+    await bench.run()
+    for name, item in cases:
+        got = Ether(item.received)[ScapyUDP].chksum
+        want = 0 if name == "zero" else 0xFFFF
+        assert got == want, f"{name}: udp checksum {got:#x}, expected {want:#x}"
+        assert not scapy_check(item.received), scapy_check(item.received)
+
+
+@cocotb.test()
+async def checksum_odd_offsets(dut):
+    bench = await setup(dut, 24)
+    rng = bench.rng
+    cfg = Config([rng.randrange(64) for _ in range(IMAGE_BYTES)])
+    await bench.configure(0, cfg)
+    for _ in range(200):
+        item = random_item(rng, rng.randrange(PORTS), payload=(0, 80))
+        item.csum = {"ip_kind": rng.randrange(3), "ip_off": rng.randrange(256),
+                     "l4_kind": rng.randrange(3), "l4_off": rng.randrange(256),
+                     "l4_sum": rng.getrandbits(16)}
+        if rng.random() < 0.5:
+            item.hdr_valid = (1 << 64) - 1
+        bench.add(item)
+    await bench.run()
+    assert bench.done_frames == 200
+
+
+@cocotb.test()
+async def growth_and_payload_lengths(dut):
+    bench = await setup(dut, 25)
+    rng = bench.rng
+    cfg = Config([rng.randrange(8) for _ in range(IMAGE_BYTES)])
+    await bench.configure(0, cfg)
+    lengths = [0, 1, 2, 31, 32, 33, 63, 64, 65, 95, 96, 97, 255, 256, 1000, 1500, 4095,
+               MTU - 256, MTU - 60]
+    count = 0
+    for plen in lengths:
+        for bits in ((1 << 64) - 1, 0, rng.getrandbits(8) | 1):
+            item = random_item(rng, rng.randrange(PORTS), hdr_bits=bits)
+            item.payload_off = rng.randrange(60, 257) if plen < MTU - 256 else \
+                rng.randrange(0, MTU - plen + 1)
+            item.frame = bytes(rng.getrandbits(8) for _ in range(item.payload_off + plen))
+            bench.add(item)
+            count += 1
+    await bench.run(limit=400000)
+    assert bench.done_frames == count - sum(1 for item in bench.sent if item.expected is None)
+    assert any(item.expected and len(item.expected) >= MTU for item in bench.sent)
+    assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"
+
+
+@cocotb.test()
+async def drop_mirror_punt(dut):
+    bench = await setup(dut, 26)
+    rng = bench.rng
+    await bench.configure(0, layout_config(cpu_port=0x7E, cpu_queue=9))
+    items = []
+    for n in range(120):
+        lane = rng.randrange(PORTS)
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v4udp", "v6udp"]), rng.randrange(0, 200))
+        item = parse_frame(frame, lane, rng)
+        choice = n % 6
+        if choice == 1:
+            item.kind = SLOT_DROP
+        elif choice == 2:
+            item.containers_b[4] = 1
+        elif choice == 3:
+            item.containers_b[4] = 3
+        elif choice == 4:
+            item.kind = SLOT_PUNT
+            item.image = bytes(rng.getrandbits(8) for _ in range(IMAGE_BYTES))
+        elif choice == 5:
+            item.hdr_valid = 0
+            item.payload_off = len(item.frame)
+        bench.add(item)
+        items.append((choice, item))
+    await bench.run()
+    for choice, item in items:
+        if choice in (1, 2, 5):
+            assert item.expected is None
+        if choice == 3:
+            assert item.expected_user["drop"] == 1 and item.expected_user["mirror"] == 1
+        if choice == 4:
+            assert item.received == item.frame
+    drops = sum(1 for c, _ in items if c in (1, 2, 5))
+    assert bench.done_frames == len(items) - drops
+
+
+@cocotb.test()
+async def control_slots(dut):
+    bench = await setup(dut, 27)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    for n in range(150):
+        if n % 3 == 0:
+            item = Item(rng.choice([SLOT_CTRL, SLOT_CTRL, SLOT_SCRUB]), rng.randrange(PORTS))
+            item.ctrl = {"stage": rng.randrange(12), "op": rng.randrange(1, 8),
+                         "index": rng.getrandbits(16), "status": rng.randrange(13)}
+            item.words = {j: rng.getrandbits(32) for j in range(64)}
+            item.hdr_valid = rng.getrandbits(64)
+            bench.add(item)
+        else:
+            frame = scapy_frame(rng, "v4tcp", rng.randrange(0, 100))
+            bench.add(rewrite(parse_frame(frame, rng.randrange(PORTS), rng), rng))
+    await bench.run()
+    assert bench.done_frames == 100
+
+
+@cocotb.test()
+async def lane_backpressure(dut):
+    bench = await setup(dut, 28, refuse=0.3, ready=(0.15, 0.5, 0.9, 1.0), idle=0.0)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    bench.hold_lane = 2
+    for n in range(400):
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp"]), rng.randrange(0, 500))
+        bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng))
+
+    async def release():
+        await ClockCycles(dut.clk_i, 3000)
+        held = len(bench.tx_expect[2])
+        others = bench.done_frames
+        assert held > 0 and others > 100, f"lane 2 holds {held}, others sent {others}"
+        bench.hold_lane = None
+
+    cocotb.start_soon(release())
+    await bench.run(limit=400000)
+    assert bench.done_frames == 400
+
+
+@cocotb.test()
+async def epoch_banks(dut):
+    bench = await setup(dut, 29)
+    rng = bench.rng
+    await bench.configure(0, Config([rng.randrange(64) for _ in range(IMAGE_BYTES)], 3, 1))
+    await bench.configure(1, Config([rng.randrange(64) for _ in range(IMAGE_BYTES)], 9, 2))
+    for n in range(120):
+        epoch = rng.randrange(2)
+        item = random_item(rng, rng.randrange(PORTS), cfg_epoch=epoch)
+        if n % 5 == 0:
+            item.kind = SLOT_PUNT
+        bench.add(item)
+    await bench.run()
+    assert bench.retired[0] > 20 and bench.retired[1] > 20
+
+
+@cocotb.test()
+async def latency(dut):
+    bench = await setup(dut, 30, refuse=0.0, ready=(1.0,) * 4, idle=0.0)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    build = dut.u_dut.u_build
+    lanes = [dut.u_dut.g_lane[p].u_lane for p in range(PORTS)]
+    to_row = []
+    row_to_beat = []
+    for n in range(12):
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp"]), rng.randrange(0, 500))
+        item = rewrite(parse_frame(frame, n % PORTS, rng), rng)
+        bench.add(item)
+        marks = {}
+
+        async def watch(lane):
+            while True:
+                await FallingEdge(dut.clk_i)
+                if int(build.row_valid_o.value) and "write" not in marks:
+                    marks["write"] = bench.cycle
+                if int(lanes[lane].row_read.value) and "read" not in marks:
+                    marks["read"] = bench.cycle
+
+        task = cocotb.start_soon(watch(item.lane))
+        await bench.run()
+        task.cancel()
+        to_row.append(marks["write"] - item.sent_cycle)
+        row_to_beat.append(item.first_beat_cycle - marks["read"])
+        await ClockCycles(dut.clk_i, 10)
+    dut._log.info("slot to row write %s, row read to first beat %s, slot to first beat %s",
+                  sorted(set(to_row)), sorted(set(row_to_beat)), sorted(set(bench.latencies)))
+    assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
+    assert max(row_to_beat) <= 6, f"row read to first beat {max(row_to_beat)} cycles"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    bench = await setup(dut, 31)
+    rng = bench.rng
+    cfg = layout_config()
+    await bench.configure(0, cfg)
+    for n in range(200):
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp"]), rng.randrange(0, 400))
+        bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng))
+
+    async def partial(cycles):
+        for _ in range(cycles):
+            await FallingEdge(dut.clk_i)
+            bench.step()
+            assert not bench.errors, bench.errors[:5]
+
+    await with_timeout(partial(120), 1000 * PERIOD_NS, "ns")
+    assert bench.done_frames > 0 and not bench.idle_state(), "reset does not fall mid-traffic"
+    held = bench.pending
+    assert len(held) > 20
+    bench.pending = []
+    await bench.reset()
+
+    # a slot in the first cycle after reset sees the cleared configuration
+    first = random_item(rng, 1, hdr_bits=rng.getrandbits(64) | 1)
+    bench.add(first)
+    bench.idle = 0.0
+    release = bench.cycle
+    await bench.run()
+    assert first.sent_cycle == release + 1
+    assert first.received == first.expected
+
+    bench.idle = 0.2
+    await bench.configure(0, cfg)
+    before = bench.done_frames
+    bench.pending = held
+    count = len(held)
+    await bench.run()
+    assert bench.done_frames == before + count
+
+
+@cocotb.test()
+async def payload_under_refusals(dut):
+    bench = await setup(dut, 32, refuse=0.4, ready=(1.0,) * 4, idle=0.0)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    for n in range(160):
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp", "v4udp"]),
+                            rng.choice([0, 10, 40, 100, 300, 1400]), vlans=rng.choice([0, 1]))
+        bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng, push_vlan=rng.random() < 0.3))
+    await bench.run()
+    assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"

@@ -1,0 +1,494 @@
+`include "lgs_assert.svh"
+
+module lgs_deparse_build
+  import lgs_pkg::*;
+  import lgs_deparse_pkg::*;
+(
+    input logic                                             clk_i,
+    input logic                                             rst_ni,
+    input lgs_slot_t                                        slot_i,
+    input logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id_i,
+    input lgs_deparse_global_t                              global_i,
+
+    output logic                        entry_valid_o,
+    output logic            [PortW-1:0] entry_lane_o,
+    output lgs_lane_entry_t             entry_o,
+
+    output logic               row_valid_o,
+    output logic [  PortW-1:0] row_lane_o,
+    output logic [HdrRowW-1:0] row_o,
+
+    output logic          retire_valid_o,
+    output logic          retire_bank_o,
+    output lgs_ctrl_rsp_t ctrl_rsp_o
+);
+
+  localparam int unsigned Groups = ImageBytes / GroupBytes;
+  localparam int unsigned OffW = 9;
+  localparam int unsigned DistW = 11;
+  localparam int unsigned HalfW = 11;
+  localparam int unsigned ImageStages = 8;
+  localparam int unsigned PosW = 9;
+
+  typedef logic [ImageBytes-1:0][7:0] image_t;
+
+  // slot decode
+  image_t                          image;
+  logic           [ImageBytes-1:0] emit;
+  logic                            is_frame;
+  logic                            is_pkt;
+  logic                            is_punt;
+  logic                            discard;
+  lgs_tx_drop_e                    reason;
+  lgs_tx_user_t                    user;
+  logic           [           3:0] ihl;
+  lgs_csum_info_t                  csum_info;
+  lgs_meta_t                       meta;
+
+  logic                            unused_fields;
+
+  assign meta          = slot_i.meta;
+  assign unused_fields = ^{meta.ts_pipe, global_i.reserved};
+  assign is_pkt        = (meta.kind == SlotPkt);
+  assign is_punt       = (meta.kind == SlotPunt);
+  assign is_frame      = is_pkt || is_punt || (meta.kind == SlotDrop);
+
+  always_comb begin
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      image[k] = slot_i.phv.w[k/4][31-8*(k%4)-:8];
+      emit[k]  = is_pkt && meta.hdr_valid[hdr_id_i[k]];
+    end
+    ihl = image[meta.csum.ip_off][3:0];
+    csum_info = is_pkt ? meta.csum : '0;
+  end
+
+  always_comb begin
+    user              = '0;
+    user.ingress_port = meta.port;
+    user.ts_ingress   = meta.ts_ingress;
+    user.perr         = meta.perr;
+    if (is_punt) begin
+      user.egress_port = global_i.cpu_port;
+      user.queue       = global_i.cpu_queue;
+    end else begin
+      user.egress_port    = slot_i.phv.b[CntEgressPort];
+      user.queue          = slot_i.phv.b[CntEgressQueue][3:0];
+      user.drop           = slot_i.phv.b[CntEgressFlags][EgressFlagDrop];
+      user.mirror         = slot_i.phv.b[CntEgressFlags][EgressFlagMirror];
+      user.mirror_session = slot_i.phv.b[CntMirrorSession];
+    end
+    discard = 1'b0;
+    reason  = TxDropAction;
+    if (meta.kind == SlotDrop) begin
+      discard = 1'b1;
+      reason  = TxDropParse;
+    end else if (is_pkt && user.drop && !user.mirror) begin
+      discard = 1'b1;
+    end
+  end
+
+  // stage 1
+  logic                           v1_q;
+  logic          [     PortW-1:0] lane1_q;
+  image_t                         image1_q;
+  logic          [ImageBytes-1:0] emit1_q;
+  logic                           discard1_q;
+  lgs_tx_drop_e                   reason1_q;
+  lgs_tx_user_t                   user1_q;
+  logic          [      OffW-1:0] payload_off1_q;
+  logic          [ FrameLenW-1:0] frame_len1_q;
+  logic          [  BufAddrW-1:0] buf_ptr1_q;
+  logic                           retire_q;
+  logic                           retire_bank_q;
+  lgs_ctrl_rsp_t                  ctrl_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v1_q       <= 1'b0;
+      retire_q   <= 1'b0;
+      ctrl_rsp_q <= '0;
+    end else begin
+      v1_q             <= is_frame;
+      retire_q         <= is_frame;
+      ctrl_rsp_q.valid <= (meta.kind == SlotCtrl);
+      if (meta.kind == SlotCtrl) begin
+        ctrl_rsp_q.status <= meta.ctrl.status;
+        ctrl_rsp_q.data   <= slot_i.phv.w[CtrlResultW0+3:CtrlResultW0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    retire_bank_q  <= meta.epoch;
+    lane1_q        <= meta.port;
+    image1_q       <= image;
+    emit1_q        <= emit;
+    discard1_q     <= discard;
+    reason1_q      <= reason;
+    user1_q        <= user;
+    payload_off1_q <= is_punt ? '0 : meta.payload_off;
+    frame_len1_q   <= meta.frame_len;
+    buf_ptr1_q     <= meta.buf_ptr;
+  end
+
+  assign retire_valid_o = retire_q;
+  assign retire_bank_o  = retire_bank_q;
+  assign ctrl_rsp_o     = ctrl_rsp_q;
+
+  // header length
+  logic [ Groups-1:0][GroupCountW-1:0] group_count_d;
+  logic [ Groups-1:0][GroupCountW-1:0] group_count_q;
+  logic [HdrLenW-1:0]                  hdr_len_d;
+  logic [HdrLenW-1:0]                  hdr_len3_q;
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      logic [GroupBytes-1:0][GroupCountW-1:0] running;
+      running          = group_scan(emit1_q[GroupBytes*g+:GroupBytes]);
+      group_count_d[g] = running[GroupBytes-1];
+    end
+    hdr_len_d = group_total(group_count_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    group_count_q <= group_count_d;
+    hdr_len3_q    <= hdr_len_d;
+  end
+
+  // frame side information, stages 2 to 4
+  localparam int unsigned EntryStage = 4;
+
+  logic         [EntryStage:2]               v_q;
+  logic         [EntryStage:2][   PortW-1:0] lane_q;
+  logic         [EntryStage:2]               discard_q;
+  lgs_tx_drop_e [EntryStage:2]               reason_q;
+  lgs_tx_user_t [EntryStage:2]               user_q;
+  logic         [         3:2][    OffW-1:0] payload_off_q;
+  logic         [EntryStage:2][BufAddrW-1:0] buf_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      v_q <= '0;
+    end else begin
+      v_q <= {v_q[EntryStage-1:2], v1_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lane_q        <= {lane_q[EntryStage-1:2], lane1_q};
+    discard_q     <= {discard_q[EntryStage-1:2], discard1_q};
+    reason_q      <= {reason_q[EntryStage-1:2], reason1_q};
+    user_q        <= {user_q[EntryStage-1:2], user1_q};
+    payload_off_q <= {payload_off_q[2], payload_off1_q};
+    buf_ptr_q     <= {buf_ptr_q[EntryStage-1:2], buf_ptr1_q};
+  end
+
+  // payload length and buffer words, stage 2
+  logic [FrameLenW-1:0] pay_len2_q;
+  logic [    HalfW-1:0] last_half2_q;
+  logic [   BufAddrW:0] free_blocks2_q;
+
+  always_ff @(posedge clk_i) begin
+    pay_len2_q <= (frame_len1_q > FrameLenW'(payload_off1_q)) ?
+                  frame_len1_q - FrameLenW'(payload_off1_q) : '0;
+    last_half2_q <= HalfW'((frame_len1_q - 1'b1) >> ShiftW);
+    free_blocks2_q <= (BufAddrW + 1)'((frame_len1_q + FrameLenW'(BufWordBytes - 1)) >> $clog2(
+        BufWordBytes
+    ));
+  end
+
+  logic [FrameLenW-1:0]             pay_len3_q;
+  logic [ EntryStage:3][ HalfW-1:0] last_half_q;
+  logic [ EntryStage:3][BufAddrW:0] free_blocks_q;
+
+  always_ff @(posedge clk_i) begin
+    pay_len3_q    <= pay_len2_q;
+    last_half_q   <= {last_half_q[EntryStage-1:3], last_half2_q};
+    free_blocks_q <= {free_blocks_q[EntryStage-1:3], free_blocks2_q};
+  end
+
+  // total length and alignment, stage 4
+  logic signed [    DistW-1:0] distance;
+  logic signed [    HalfW-1:0] align;
+  logic        [    HalfW-1:0] first_half;
+  logic        [FrameLenW-1:0] total4_q;
+  logic        [    HalfW-1:0] beats4_q;
+  logic        [   ShiftW-1:0] shift4_q;
+  logic signed [    HalfW-1:0] half_start4_q;
+  logic        [    HalfW-1:0] first_half4_q;
+  logic                        has_payload4_q;
+  logic        [  HdrLenW-1:0] hdr_len4_q;
+
+  assign distance   = DistW'(payload_off_q[3]) - DistW'(hdr_len3_q);
+  assign align      = HalfW'(distance >>> ShiftW);
+  assign first_half = HalfW'(hdr_len3_q >> ShiftW);
+
+  always_ff @(posedge clk_i) begin
+    total4_q <= FrameLenW'(hdr_len3_q) + pay_len3_q;
+    beats4_q <= HalfW'((FrameLenW'(hdr_len3_q) + pay_len3_q + FrameLenW'(BeatBytes - 1)) >> ShiftW);
+    shift4_q <= distance[ShiftW-1:0];
+    half_start4_q <= $signed(first_half) + align;
+    first_half4_q <= first_half;
+    has_payload4_q <= (pay_len3_q != '0);
+    hdr_len4_q <= hdr_len3_q;
+  end
+
+  // lane entry, stage 5
+  // A header that grows past the payload offset can put the first half before
+  // the frame. That word is read like any other and none of its bytes is sent.
+  // The last half needed is always the one holding the last frame byte.
+  logic signed     [HalfW-1:0] half_last;
+  logic signed     [HalfW-1:0] word_start;
+  logic                        empty;
+  lgs_lane_entry_t             entry_d;
+  lgs_lane_entry_t             entry_q;
+  logic                        entry_valid_q;
+  logic            [PortW-1:0] entry_lane_q;
+
+  always_comb begin
+    half_last = $signed(last_half_q[4]);
+    word_start = half_start4_q >>> 1;
+    empty = (total4_q == '0);
+
+    entry_d = '0;
+    entry_d.info.discard = discard_q[4] || empty;
+    entry_d.info.reason = discard_q[4] ? reason_q[4] : TxDropAction;
+    entry_d.info.user = user_q[4];
+    entry_d.info.last_beat = BeatCountW'(beats4_q - 1'b1);
+    entry_d.info.first_payload_beat = BeatCountW'(first_half4_q);
+    entry_d.info.last_bytes         = (total4_q[ShiftW-1:0] == '0) ?
+                                      (ShiftW + 1)'(BeatBytes) : {1'b0, total4_q[ShiftW-1:0]};
+    entry_d.info.hdr_len = hdr_len4_q;
+    entry_d.info.shift = shift4_q;
+    entry_d.info.free_blocks = free_blocks_q[4];
+    if (has_payload4_q && !entry_d.info.discard) begin
+      entry_d.info.has_payload = 1'b1;
+      entry_d.info.extra_half = (half_last ==
+                                 half_start4_q + $signed(beats4_q) - $signed(first_half4_q));
+      entry_d.info.halves = HalvesW'(half_last - half_start4_q + 1'b1);
+      entry_d.word_first = buf_ptr_q[4] + BufAddrW'(word_start);
+      entry_d.word_count = WordCountW'((half_last >>> 1) - word_start + 1'b1);
+      entry_d.first_skip = half_start4_q[0];
+      entry_d.last_skip = !half_last[0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= 1'b0;
+    end else begin
+      entry_valid_q <= v_q[EntryStage];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_q      <= entry_d;
+    entry_lane_q <= lane_q[EntryStage];
+  end
+
+  assign entry_valid_o = entry_valid_q;
+  assign entry_lane_o  = entry_lane_q;
+  assign entry_o       = entry_q;
+
+  // checksums, image stages 1 to 8
+  logic            ip_en;
+  logic [PosW-1:0] ip_pos;
+  logic [    15:0] ip_csum;
+  logic            l4_en;
+  logic [PosW-1:0] l4_pos;
+  logic [    15:0] l4_csum;
+
+  lgs_deparse_csum u_csum (
+      .clk_i      (clk_i),
+      .image_i    (image),
+      .csum_i     (csum_info),
+      .ihl_i      (ihl),
+      .image_reg_i(image1_q),
+      .ip_en_o    (ip_en),
+      .ip_pos_o   (ip_pos),
+      .ip_csum_o  (ip_csum),
+      .l4_en_o    (l4_en),
+      .l4_pos_o   (l4_pos),
+      .l4_csum_o  (l4_csum)
+  );
+
+  image_t [ImageStages:2]                 image_q;
+  logic   [ImageStages:2][ImageBytes-1:0] emit_q;
+  logic   [ImageStages:5]                 row_v_q;
+  logic   [ImageStages:5][     PortW-1:0] row_lane_q;
+
+  always_ff @(posedge clk_i) begin
+    image_q <= {image_q[ImageStages-1:2], image1_q};
+    emit_q  <= {emit_q[ImageStages-1:2], emit1_q};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_v_q <= '0;
+    end else begin
+      row_v_q <= {row_v_q[ImageStages-1:5], v_q[4]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_lane_q <= {row_lane_q[ImageStages-1:5], lane_q[4]};
+  end
+
+  // shift of each byte, stages 5 to 8
+  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_d;
+  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_q;
+  logic [    Groups-2:0][GroupCountW-1:0]                  gaps_d;
+  logic [    Groups-2:0][GroupCountW-1:0]                  gaps_q;
+  logic [    Groups-1:0][            7:0]                  base_d;
+  logic [    Groups-1:0][            7:0]                  base_q;
+  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner7_q;
+  logic [ImageBytes-1:0][            7:0]                  shift_d;
+  logic [ImageBytes-1:0][            7:0]                  shift_q;
+
+  logic [    Groups-1:0][ GroupBytes-1:0][GroupCountW-1:0] gap_scan;
+
+  always_comb begin
+    for (int unsigned g = 0; g < Groups; g++) begin
+      gap_scan[g]   = group_scan(~emit_q[5][GroupBytes*g+:GroupBytes]);
+      inner_d[g][0] = '0;
+      for (int unsigned i = 1; i < GroupBytes; i++) begin
+        inner_d[g][i] = gap_scan[g][i-1][3:0];
+      end
+    end
+    for (int unsigned g = 0; g < Groups - 1; g++) begin
+      gaps_d[g] = gap_scan[g][GroupBytes-1];
+    end
+  end
+
+  // group prefix as a log-depth scan
+  localparam int unsigned ScanLevels = $clog2(Groups);
+
+  logic [ScanLevels:0][Groups-1:0][7:0] scan;
+
+  for (genvar g = 0; g < Groups; g++) begin : g_scan_in
+    if (g == 0) begin : g_first
+      assign scan[0][g] = '0;
+    end else begin : g_rest
+      assign scan[0][g] = 8'(gaps_q[g-1]);
+    end
+  end
+
+  for (genvar level = 0; level < ScanLevels; level++) begin : g_scan
+    for (genvar g = 0; g < Groups; g++) begin : g_group
+      if (g >= (1 << level)) begin : g_add
+        assign scan[level+1][g] = scan[level][g] + scan[level][g-(1<<level)];
+      end else begin : g_pass
+        assign scan[level+1][g] = scan[level][g];
+      end
+    end
+  end
+
+  assign base_d = scan[ScanLevels];
+
+  always_comb begin
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      shift_d[k] = base_q[k/GroupBytes] + 8'(inner7_q[k/GroupBytes][k%GroupBytes]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inner_q  <= inner_d;
+    gaps_q   <= gaps_d;
+    base_q   <= base_d;
+    inner7_q <= inner_q;
+    shift_q  <= shift_d;
+  end
+
+  // checksum insertion and the first half of compaction
+  image_t                       image_fixed;
+  logic   [ImageBytes-1:0]      valid9_d;
+  image_t                       data9_d;
+  logic   [ImageBytes-1:0][7:0] shift9_d;
+  logic   [ImageBytes-1:0]      valid9_q;
+  image_t                       data9_q;
+  logic   [ImageBytes-1:0][7:0] shift9_q;
+  logic   [ImageBytes-1:0]      valid10;
+  image_t                       data10;
+  logic   [ImageBytes-1:0][7:0] unused_shift;
+  logic                         row_valid_q;
+  logic   [     PortW-1:0]      row_lane9_q;
+  logic                         row_v9_q;
+  logic   [     PortW-1:0]      row_lane10_q;
+  logic   [   HdrRowW-1:0]      row_q;
+
+  always_comb begin
+    image_fixed = image_q[ImageStages];
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      if (ip_en && PosW'(k) == ip_pos) begin
+        image_fixed[k] = ip_csum[15:8];
+      end
+      if (ip_en && PosW'(k) == ip_pos + 1'b1) begin
+        image_fixed[k] = ip_csum[7:0];
+      end
+      if (l4_en && PosW'(k) == l4_pos) begin
+        image_fixed[k] = l4_csum[15:8];
+      end
+      if (l4_en && PosW'(k) == l4_pos + 1'b1) begin
+        image_fixed[k] = l4_csum[7:0];
+      end
+    end
+  end
+
+  lgs_deparse_compact #(
+      .FIRST(0),
+      .COUNT(4)
+  ) u_compact_low (
+      .valid_i(emit_q[ImageStages]),
+      .data_i (image_fixed),
+      .shift_i(shift_q),
+      .valid_o(valid9_d),
+      .data_o (data9_d),
+      .shift_o(shift9_d)
+  );
+
+  always_ff @(posedge clk_i) begin
+    valid9_q    <= valid9_d;
+    data9_q     <= data9_d;
+    shift9_q    <= shift9_d;
+    row_lane9_q <= row_lane_q[ImageStages];
+  end
+
+  lgs_deparse_compact #(
+      .FIRST(4),
+      .COUNT(4)
+  ) u_compact_high (
+      .valid_i(valid9_q),
+      .data_i (data9_q),
+      .shift_i(shift9_q),
+      .valid_o(valid10),
+      .data_o (data10),
+      .shift_o(unused_shift)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_v9_q    <= 1'b0;
+      row_valid_q <= 1'b0;
+    end else begin
+      row_v9_q    <= row_v_q[ImageStages];
+      row_valid_q <= row_v9_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    row_lane10_q <= row_lane9_q;
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      row_q[8*k+:8] <= valid10[k] ? data10[k] : 8'h00;
+    end
+  end
+
+  assign row_valid_o = row_valid_q;
+  assign row_lane_o  = row_lane10_q;
+  assign row_o       = row_q;
+
+  `LGS_ASSERT_KNOWN(KindKnown_A, slot_i.meta.kind, clk_i, !rst_ni)
+  `LGS_ASSERT(EntryBeforeRow_A, entry_valid_o |-> ##5 row_valid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(HeaderOverflow_A, entry_valid_o && entry_o.info.hdr_len > HdrLenW'(ImageBytes),
+                    clk_i, !rst_ni)
+
+endmodule

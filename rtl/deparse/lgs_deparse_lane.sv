@@ -1,0 +1,409 @@
+`include "lgs_assert.svh"
+
+module lgs_deparse_lane
+  import lgs_pkg::*;
+  import lgs_deparse_pkg::*;
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                          entry_valid_i,
+    input lgs_lane_entry_t               entry_i,
+    input logic                          row_valid_i,
+    input logic            [HdrRowW-1:0] row_i,
+
+    output logic                pay_req_o,
+    output logic [BufAddrW-1:0] pay_addr_o,
+    input  logic                pay_gnt_i,
+    input  logic                pay_rvalid_i,
+    input  logic [BufWordW-1:0] pay_rdata_i,
+
+    output logic              free_valid_o,
+    output logic [BufAddrW:0] free_blocks_o,
+    output logic              credit_return_o,
+
+    output logic         [AxisDataW-1:0] tx_tdata_o,
+    output logic         [AxisKeepW-1:0] tx_tkeep_o,
+    output logic                         tx_tlast_o,
+    output lgs_tx_user_t                 tx_tuser_o,
+    output logic                         tx_tvalid_o,
+    input  logic                         tx_tready_i,
+
+    output lgs_tx_drop_evt_t drop_evt_o
+);
+
+  localparam int unsigned HalfW = AxisDataW;
+  localparam int unsigned HalfDepth = 16;
+  localparam int unsigned HalfPtrW = $clog2(HalfDepth);
+  localparam int unsigned HalfCountW = HalfPtrW + 1;
+  // a frame starts with 256 payload bytes at hand, so refused reads do not
+  // open a gap inside it
+  localparam int unsigned StartHalves = 8;
+  localparam int unsigned InfoDepth = 4;
+  localparam int unsigned CountW = RowW + 1;
+  localparam int unsigned HdrBeats = ImageBytes / BeatBytes;
+
+  // entry and row bookkeeping
+  logic            [   RowW-1:0] entry_wr_ptr_q;
+  logic            [   RowW-1:0] entry_rd_ptr_q;
+  logic            [ CountW-1:0] entry_count_q;
+  logic            [   RowW-1:0] row_wr_ptr_q;
+  logic            [   RowW-1:0] row_rd_ptr_q;
+  logic            [ CountW-1:0] row_count_q;
+  logic            [ CountW-1:0] frames_q;
+
+  lgs_lane_entry_t               next_entry;
+  logic                          next_valid_q;
+  logic                          entry_read;
+  logic                          next_take;
+
+  logic                          row_read;
+  logic            [HdrRowW-1:0] row_rdata;
+
+  lgs_ram_1r1w #(
+      .WIDTH($bits(lgs_lane_entry_t)),
+      .DEPTH(HdrRows)
+  ) u_entries (
+      .clk_i  (clk_i),
+      .re_i   (entry_read),
+      .raddr_i(entry_rd_ptr_q),
+      .rdata_o(next_entry),
+      .we_i   (entry_valid_i),
+      .waddr_i(entry_wr_ptr_q),
+      .wdata_i(entry_i)
+  );
+
+  lgs_ram_sp #(
+      .WIDTH(HdrRowW),
+      .DEPTH(HdrRows)
+  ) u_rows (
+      .clk_i  (clk_i),
+      .req_i  (row_valid_i || row_read),
+      .we_i   (row_valid_i),
+      .addr_i (row_valid_i ? row_wr_ptr_q : row_rd_ptr_q),
+      .wdata_i(row_i),
+      .rdata_o(row_rdata)
+  );
+
+  // payload reader
+  logic                                       cur_valid_q;
+  logic             [           BufAddrW-1:0] cur_addr_q;
+  logic             [         WordCountW-1:0] cur_left_q;
+  logic                                       cur_first_q;
+  logic                                       cur_first_skip_q;
+  logic                                       cur_last_skip_q;
+  logic                                       cur_free;
+  logic                                       push_low;
+  logic                                       push_high;
+  logic             [                    1:0] tag1_q;
+  logic             [                    1:0] tag2_q;
+  logic                                       read1_q;
+  logic                                       read2_q;
+  logic             [         HalfCountW-1:0] occupancy_q;
+  logic                                       info_full;
+  logic                                       info_empty;
+  lgs_stream_info_t                           info_head;
+  logic                                       info_pop;
+  logic             [$clog2(InfoDepth+1)-1:0] info_count;
+
+  assign cur_free = !cur_valid_q || (cur_left_q == '0) || (cur_left_q == 1 && pay_gnt_i);
+  assign next_take = next_valid_q && cur_free && !info_full;
+  assign entry_read = (entry_count_q != '0) && (!next_valid_q || next_take);
+
+  assign pay_req_o  = cur_valid_q && (cur_left_q != '0)
+                      && (occupancy_q <= HalfCountW'(HalfDepth - 2));
+  assign pay_addr_o = cur_addr_q;
+  assign push_low = !(cur_first_q && cur_first_skip_q);
+  assign push_high = !((cur_left_q == 1) && cur_last_skip_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_wr_ptr_q <= '0;
+      entry_rd_ptr_q <= '0;
+      entry_count_q  <= '0;
+      next_valid_q   <= 1'b0;
+      cur_valid_q    <= 1'b0;
+      cur_left_q     <= '0;
+      read1_q        <= 1'b0;
+      read2_q        <= 1'b0;
+    end else begin
+      if (entry_valid_i) begin
+        entry_wr_ptr_q <= entry_wr_ptr_q + 1'b1;
+      end
+      if (entry_read) begin
+        entry_rd_ptr_q <= entry_rd_ptr_q + 1'b1;
+      end
+      entry_count_q <= entry_count_q + CountW'(entry_valid_i) - CountW'(entry_read);
+      if (entry_read) begin
+        next_valid_q <= 1'b1;
+      end else if (next_take) begin
+        next_valid_q <= 1'b0;
+      end
+      if (next_take) begin
+        cur_valid_q <= 1'b1;
+        cur_left_q  <= next_entry.word_count;
+      end else if (pay_gnt_i) begin
+        cur_left_q <= cur_left_q - 1'b1;
+      end
+      read1_q <= pay_gnt_i;
+      read2_q <= read1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_take) begin
+      cur_addr_q       <= next_entry.word_first;
+      cur_first_q      <= 1'b1;
+      cur_first_skip_q <= next_entry.first_skip;
+      cur_last_skip_q  <= next_entry.last_skip;
+    end else if (pay_gnt_i) begin
+      cur_addr_q  <= cur_addr_q + 1'b1;
+      cur_first_q <= 1'b0;
+    end
+    tag1_q <= {push_high, push_low};
+    tag2_q <= tag1_q;
+  end
+
+  lgs_fifo #(
+      .WIDTH($bits(lgs_stream_info_t)),
+      .DEPTH(InfoDepth)
+  ) u_info (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (next_take),
+      .wdata_i(next_entry.info),
+      .full_o (info_full),
+      .pop_i  (info_pop),
+      .rdata_o(info_head),
+      .empty_o(info_empty),
+      .count_o(info_count)
+  );
+
+  // payload halves in arrival order
+  logic [ HalfDepth-1:0][HalfW-1:0] half_q;
+  logic [  HalfPtrW-1:0]            half_wr_ptr_q;
+  logic [  HalfPtrW-1:0]            half_rd_ptr_q;
+  logic [HalfCountW-1:0]            half_count_q;
+  logic [           1:0]            pop_count;
+  logic [           1:0]            push_count;
+  logic [           1:0]            reserve_count;
+  logic [     HalfW-1:0]            low_half;
+  logic [     HalfW-1:0]            high_half;
+
+  assign push_count    = read2_q ? 2'(tag2_q[0]) + 2'(tag2_q[1]) : 2'd0;
+  assign reserve_count = pay_gnt_i ? 2'(push_low) + 2'(push_high) : 2'd0;
+  assign low_half      = half_q[half_rd_ptr_q];
+  assign high_half     = half_q[half_rd_ptr_q+1'b1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_wr_ptr_q <= '0;
+      half_rd_ptr_q <= '0;
+      half_count_q  <= '0;
+      occupancy_q   <= '0;
+    end else begin
+      half_wr_ptr_q <= half_wr_ptr_q + HalfPtrW'(push_count);
+      half_rd_ptr_q <= half_rd_ptr_q + HalfPtrW'(pop_count);
+      half_count_q  <= half_count_q + HalfCountW'(push_count) - HalfCountW'(pop_count);
+      occupancy_q   <= occupancy_q + HalfCountW'(reserve_count) - HalfCountW'(pop_count);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read2_q && tag2_q[0]) begin
+      half_q[half_wr_ptr_q] <= pay_rdata_i[HalfW-1:0];
+    end
+    if (read2_q && tag2_q[1]) begin
+      half_q[half_wr_ptr_q+HalfPtrW'(tag2_q[0])] <= pay_rdata_i[BufWordW-1:HalfW];
+    end
+  end
+
+  // header rows
+  // The next row waits in the ram output register, which holds between reads,
+  // and is copied when its frame starts.
+  logic                              staged_q;
+  logic                              active_q;
+  lgs_stream_info_t                  act_q;
+  logic             [   HdrRowW-1:0] hdr_q;
+  logic             [BeatCountW-1:0] beat_q;
+  logic                              transfer;
+  logic                              active_done;
+  logic                              send;
+  logic             [   HdrLenW-1:0] hdr_left_q;
+  logic                              last_q;
+  logic                              payload_q;
+
+  assign row_read = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
+  assign transfer = staged_q && (!active_q || active_done);
+  assign info_pop = transfer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_wr_ptr_q <= '0;
+      row_rd_ptr_q <= '0;
+      row_count_q  <= '0;
+      staged_q     <= 1'b0;
+      active_q     <= 1'b0;
+      beat_q       <= '0;
+      frames_q     <= '0;
+    end else begin
+      if (row_valid_i) begin
+        row_wr_ptr_q <= row_wr_ptr_q + 1'b1;
+      end
+      if (row_read) begin
+        row_rd_ptr_q <= row_rd_ptr_q + 1'b1;
+      end
+      row_count_q <= row_count_q + CountW'(row_valid_i) - CountW'(row_read);
+      if (row_read) begin
+        staged_q <= 1'b1;
+      end else if (transfer) begin
+        staged_q <= 1'b0;
+      end
+      if (transfer) begin
+        active_q <= 1'b1;
+        beat_q   <= '0;
+      end else if (active_done) begin
+        active_q <= 1'b0;
+      end else if (send) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      frames_q <= frames_q + CountW'(entry_valid_i) - CountW'(active_done);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (transfer) begin
+      act_q      <= info_head;
+      hdr_q      <= row_rdata;
+      hdr_left_q <= info_head.hdr_len;
+      last_q     <= (info_head.last_beat == '0);
+      payload_q  <= info_head.has_payload && (info_head.first_payload_beat == '0);
+    end else if (send) begin
+      hdr_left_q <= (hdr_left_q > HdrLenW'(BeatBytes)) ? hdr_left_q - HdrLenW'(BeatBytes) : '0;
+      last_q     <= (beat_q + 1'b1 == act_q.last_beat);
+      payload_q  <= act_q.has_payload && (beat_q + 1'b1 >= act_q.first_payload_beat);
+    end
+  end
+
+  // beat assembly
+  logic                         out_ready;
+  logic                         last_beat;
+  logic                         payload_beat;
+  logic         [          1:0] need;
+  logic                         start_ok;
+  logic         [    HalfW-1:0] hdr_half;
+  logic         [  2*HalfW-1:0] window;
+  logic         [AxisDataW-1:0] beat_data;
+  logic         [AxisKeepW-1:0] beat_keep;
+  lgs_tx_user_t                 beat_user;
+
+  logic         [AxisDataW-1:0] out_data_q;
+  logic         [AxisKeepW-1:0] out_keep_q;
+  logic                         out_last_q;
+  lgs_tx_user_t                 out_user_q;
+  logic                         out_valid_q;
+
+  logic                         unused_hdr_len;
+
+  assign unused_hdr_len = ^act_q.hdr_len;
+  assign last_beat = last_q;
+  assign payload_beat = payload_q;
+  assign need = !payload_beat ? 2'd0 : (last_beat && !act_q.extra_half) ? 2'd1 : 2'd2;
+  assign start_ok = (beat_q != '0) || (half_count_q >= HalfCountW'(StartHalves))
+                    || (HalvesW'(half_count_q) >= act_q.halves);
+  assign out_ready = !out_valid_q || tx_tready_i;
+  assign send               = active_q && !act_q.discard && out_ready && start_ok
+                              && (half_count_q >= HalfCountW'(need));
+  assign active_done = active_q && (act_q.discard || (send && last_beat));
+  assign pop_count = !(send && payload_beat) ? 2'd0 : (last_beat && act_q.extra_half) ? 2'd2 : 2'd1;
+
+  assign window = {high_half, low_half} >> (8 * act_q.shift);
+
+  always_comb begin
+    hdr_half = '0;
+    for (int unsigned j = 0; j < HdrBeats; j++) begin
+      if (beat_q == BeatCountW'(j)) begin
+        hdr_half = hdr_q[HalfW*j+:HalfW];
+      end
+    end
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      if (HdrLenW'(i) < hdr_left_q) begin
+        beat_data[8*i+:8] = hdr_half[8*i+:8];
+      end else begin
+        beat_data[8*i+:8] = window[8*i+:8];
+      end
+      beat_keep[i] = !last_beat || ((ShiftW + 1)'(i) < act_q.last_bytes);
+    end
+    beat_user     = act_q.user;
+    beat_user.sof = (beat_q == '0);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_ready) begin
+      out_valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (send) begin
+      out_data_q <= beat_data;
+      out_keep_q <= beat_keep;
+      out_last_q <= last_beat;
+      out_user_q <= beat_user;
+    end
+  end
+
+  assign tx_tdata_o  = out_data_q;
+  assign tx_tkeep_o  = out_keep_q;
+  assign tx_tlast_o  = out_last_q;
+  assign tx_tuser_o  = out_user_q;
+  assign tx_tvalid_o = out_valid_q;
+
+  // frame completion
+  logic                          free_q;
+  logic             [BufAddrW:0] free_blocks_q;
+  lgs_tx_drop_evt_t              drop_evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q     <= 1'b0;
+      drop_evt_q <= '0;
+    end else begin
+      free_q            <= active_done;
+      drop_evt_q.valid  <= active_done && act_q.discard;
+      drop_evt_q.port   <= PortW'(LANE);
+      drop_evt_q.reason <= act_q.reason;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    free_blocks_q <= act_q.free_blocks;
+  end
+
+  assign free_valid_o    = free_q;
+  assign free_blocks_o   = free_blocks_q;
+  assign credit_return_o = free_q;
+  assign drop_evt_o      = drop_evt_q;
+
+  `LGS_ASSERT_NEVER(RowWriteBackToBack_A, row_valid_i && $past(row_valid_i), clk_i, !rst_ni)
+  `LGS_ASSERT(FramesInCredit_A, frames_q <= CountW'(HdrRows), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(EntryOverflow_A, entry_valid_i && frames_q == CountW'(HdrRows), clk_i, !rst_ni)
+  `LGS_ASSERT(RowCountRange_A, row_count_q <= CountW'(HdrRows), clk_i, !rst_ni)
+  `LGS_ASSERT(InfoHeadStaged_A, staged_q |-> info_count != '0, clk_i, !rst_ni)
+  `LGS_ASSERT(HalvesRange_A, occupancy_q <= HalfCountW'(HalfDepth), clk_i, !rst_ni)
+  `LGS_ASSERT(HalvesReserved_A, half_count_q <= occupancy_q, clk_i, !rst_ni)
+  `LGS_ASSERT(ReadReturn_A, pay_rvalid_i == read2_q, clk_i, !rst_ni)
+  `LGS_ASSERT(GntWithReq_A, pay_gnt_i |-> pay_req_o, clk_i, !rst_ni)
+  `LGS_ASSERT(ReqHeld_A, pay_req_o && !pay_gnt_i |=> pay_req_o && $stable(pay_addr_o), clk_i,
+              !rst_ni)
+  `LGS_ASSERT(TvalidHeld_A, tx_tvalid_o && !tx_tready_i |=> tx_tvalid_o, clk_i, !rst_ni)
+  `LGS_ASSERT(PayloadStable_A, tx_tvalid_o && !tx_tready_i |=> $stable({tx_tdata_o, tx_tkeep_o,
+                                                                        tx_tlast_o, tx_tuser_o}),
+              clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(KeepEmpty_A, tx_tvalid_o && tx_tkeep_o == '0, clk_i, !rst_ni)
+
+endmodule
