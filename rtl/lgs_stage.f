@@ -1,1 +1,26 @@
 -f rtl/lgs_common.f
+rtl/stage/lgs_stage_pkg.sv
+rtl/stage/lgs_exact_pkg.sv
+rtl/stage/lgs_exact_hash.sv
+rtl/stage/lgs_exact_seed.sv
+rtl/stage/lgs_exact_stash.sv
+rtl/stage/lgs_exact_lookup.sv
+rtl/stage/lgs_exact_path.sv
+rtl/stage/lgs_exact_engine.sv
+rtl/stage/lgs_exact.sv
+rtl/stage/lgs_salu_pkg.sv
+rtl/stage/lgs_salu_alu.sv
+rtl/stage/lgs_salu.sv
+rtl/stage/lgs_cntmtr_pkg.sv
+rtl/stage/lgs_cntmtr_mul.sv
+rtl/stage/lgs_cntmtr_bucket.sv
+rtl/stage/lgs_cntmtr_cnt.sv
+rtl/stage/lgs_cntmtr_mtr.sv
+rtl/stage/lgs_cntmtr.sv
+rtl/stage/lgs_xbar_hash.sv
+rtl/stage/lgs_tcam.sv
+rtl/stage/lgs_action_mem.sv
+rtl/stage/lgs_action_alu.sv
+rtl/stage/lgs_action.sv
+rtl/stage/lgs_stage_ecc.sv
+rtl/stage/lgs_stage.sv

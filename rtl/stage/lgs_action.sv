@@ -1,0 +1,211 @@
+`include "lgs_assert.svh"
+
+module lgs_action
+  import lgs_pkg::*;
+  import lgs_stage_pkg::*;
+#(
+    parameter int unsigned STAGE      = 0,
+    parameter int unsigned SALU_DEPTH = SaluDepthDefault
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  lgs_cfg_wr_t                              cfg_i,
+    input  lgs_commit_t                              commit_i,
+    input  logic            [  ActionIdxW-1:0]       error_index_i,
+    output logic                                     commit_busy_o,
+    input  logic                                     rd_valid_i,
+    input  logic                                     rd_epoch_i,
+    input  logic            [ ActionAddrW-1:0]       rd_index_i,
+    input  logic                                     scrub_valid_i,
+    input  logic            [ ActionAddrW-1:0]       scrub_index_i,
+    input  lgs_phv_t                                 phv_i,
+    input  logic            [ ActionDataW-1:0]       action_data_i,
+    input  logic            [            31:0]       hash0_i,
+    input  logic            [            31:0]       hash1_i,
+    output lgs_salu_req_t   [     NumSalu-1:0]       salu_req_o,
+    output lgs_cntmtr_req_t                          cntmtr_req_o,
+    input  logic            [     NumSalu-1:0]       salu_valid_i,
+    input  logic            [     NumSalu-1:0][31:0] salu_value_i,
+    input  logic                                     color_valid_i,
+    input  logic            [      ColorW-1:0]       color_i,
+    output lgs_phv_t                                 phv_o,
+    output logic            [  NumHeaders-1:0]       hdr_set_o,
+    output logic            [  NumHeaders-1:0]       hdr_clear_o,
+    output lgs_ecc_evt_t    [ActionCopies-1:0]       ecc_evt_o,
+    output logic                                     init_done_o
+);
+
+  localparam int unsigned WordToMerge = MergeCycle - WordCycle;
+
+  typedef struct packed {
+    logic [NumSalu-1:0]        salu_en;
+    lgs_cnt_id_t [NumSalu-1:0] salu_dst;
+    logic                      color_en;
+    lgs_cnt_id_t               color_dst;
+  } dest_t;
+
+  // the reserved bits of the word are stored with it but never read
+  logic word_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lgs_action_word_t word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lgs_action_mem #(
+      .STAGE(STAGE)
+  ) u_mem (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .commit_i     (commit_i),
+      .error_index_i(error_index_i),
+      .busy_o       (commit_busy_o),
+      .rd_valid_i   (rd_valid_i),
+      .rd_epoch_i   (rd_epoch_i),
+      .rd_index_i   (rd_index_i),
+      .scrub_valid_i(scrub_valid_i),
+      .scrub_index_i(scrub_index_i),
+      .word_valid_o (word_valid),
+      .word_o       (word),
+      .ecc_evt_o    (ecc_evt_o),
+      .init_done_o  (init_done_o)
+  );
+
+  lgs_phv_t alu_phv;
+  lgs_phv_t alu_phv_late;
+
+  lgs_action_alu u_alu (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (word_valid),
+      .ops_i        (word.ops),
+      .phv_i        (phv_i),
+      .action_data_i(action_data_i),
+      .hash0_i      (hash0_i),
+      .hash1_i      (hash1_i),
+      .phv_o        (alu_phv)
+  );
+
+  // operation results wait for the meter colour
+  lgs_phv_t [SaluDelay:0] alu_phv_d;
+  lgs_phv_t [SaluDelay:1] alu_phv_q;
+
+  assign alu_phv_d[0] = alu_phv;
+
+  for (genvar d = 1; d <= SaluDelay; d++) begin : g_alu_delay
+    always_ff @(posedge clk_i) begin
+      alu_phv_q[d] <= alu_phv_d[d-1];
+    end
+
+    assign alu_phv_d[d] = alu_phv_q[d];
+  end
+
+  assign alu_phv_late = alu_phv_d[SaluDelay];
+
+  // stateful requests
+  lgs_salu_req_t [NumSalu-1:0] salu_req_d;
+  lgs_cntmtr_req_t cntmtr_req_d;
+  dest_t dest_d;
+
+  function automatic logic [31:0] operand(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] data);
+    return (id.cls == lgs_cnt_class_e'(2'd3)) ? data : lgs_cnt_read(phv, id);
+  endfunction
+
+  function automatic logic [31:0] index_value(lgs_index_sel_t sel, lgs_phv_t phv,
+                                              logic [31:0] hash0, logic [31:0] hash1,
+                                              logic [31:0] data, int unsigned depth);
+    return lgs_index_source(sel.kind, sel.shift, hash0, hash1, lgs_cnt_read(phv, sel.cnt), data) &
+        32'(depth - 1);
+  endfunction
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumSalu; a++) begin
+      salu_req_d[a].valid = word_valid && word.salu[a].enable;
+      salu_req_d[a].prog = word.salu[a].prog;
+      salu_req_d[a].index =
+          16'(index_value(word.salu[a].index, phv_i, hash0_i, hash1_i, action_data_i, SALU_DEPTH));
+      salu_req_d[a].opnd[0] = operand(phv_i, word.salu[a].opnd0, action_data_i);
+      salu_req_d[a].opnd[1] = operand(phv_i, word.salu[a].opnd1, action_data_i);
+      dest_d.salu_en[a] = word_valid && word.salu[a].enable && word.salu[a].out_en;
+      dest_d.salu_dst[a] = word.salu[a].out_dst;
+    end
+    cntmtr_req_d.valid = word_valid && (word.cntmtr.cnt_en || word.cntmtr.mtr_en);
+    cntmtr_req_d.cnt_en = word_valid && word.cntmtr.cnt_en;
+    cntmtr_req_d.cnt_index = CntIndexW'(
+        index_value(word.cntmtr.cnt_index, phv_i, hash0_i, hash1_i, action_data_i, 1 << CntIndexW));
+    cntmtr_req_d.mtr_en = word_valid && word.cntmtr.mtr_en;
+    cntmtr_req_d.mtr_index = MtrIndexW'(
+        index_value(word.cntmtr.mtr_index, phv_i, hash0_i, hash1_i, action_data_i, 1 << MtrIndexW));
+    cntmtr_req_d.color_in = ColorW'(lgs_cnt_read(phv_i, word.cntmtr.color_src));
+    dest_d.color_en = word_valid && word.cntmtr.mtr_en && word.cntmtr.color_en;
+    dest_d.color_dst = word.cntmtr.color_dst;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      salu_req_o   <= '0;
+      cntmtr_req_o <= '0;
+    end else begin
+      salu_req_o   <= salu_req_d;
+      cntmtr_req_o <= cntmtr_req_d;
+    end
+  end
+
+  // destinations and header masks wait for the stateful results
+  dest_t [StatefulLatency:0] dest_q;
+  logic [WordToMerge-1:0][NumHeaders-1:0] hdr_set_q;
+  logic [WordToMerge-1:0][NumHeaders-1:0] hdr_clear_q;
+  dest_t dest;
+
+  // the destinations are taken with the requests, one cycle before the units
+  // see them, so the queue is one entry longer than the unit latency
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dest_q      <= '0;
+      hdr_set_q   <= '0;
+      hdr_clear_q <= '0;
+    end else begin
+      dest_q[0]      <= dest_d;
+      hdr_set_q[0]   <= word_valid ? word.hdr_set : '0;
+      hdr_clear_q[0] <= word_valid ? word.hdr_clear : '0;
+      for (int unsigned d = 1; d <= StatefulLatency; d++) begin
+        dest_q[d] <= dest_q[d-1];
+      end
+      for (int unsigned d = 1; d < WordToMerge; d++) begin
+        hdr_set_q[d]   <= hdr_set_q[d-1];
+        hdr_clear_q[d] <= hdr_clear_q[d-1];
+      end
+    end
+  end
+
+  assign dest        = dest_q[StatefulLatency];
+  assign hdr_set_o   = hdr_set_q[WordToMerge-1];
+  assign hdr_clear_o = hdr_clear_q[WordToMerge-1];
+
+  // stateful results after the operations, meter color last
+  function automatic lgs_phv_t write_container(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] value);
+    unique case (id.cls)
+      CntB:    phv.b[id.idx] = value[7:0];
+      CntH:    phv.h[id.idx] = value[15:0];
+      CntW:    phv.w[id.idx] = value;
+      default: ;
+    endcase
+    return phv;
+  endfunction
+
+  always_comb begin
+    phv_o = alu_phv_late;
+    for (int unsigned a = 0; a < NumSalu; a++) begin
+      if (dest.salu_en[a] && salu_valid_i[a]) begin
+        phv_o = write_container(phv_o, dest.salu_dst[a], salu_value_i[a]);
+      end
+    end
+    if (dest.color_en && color_valid_i) begin
+      phv_o = write_container(phv_o, dest.color_dst, 32'(color_i));
+    end
+  end
+
+  `LGS_ASSERT_INIT(SaluDepthPow2_A, (SALU_DEPTH & (SALU_DEPTH - 1)) == 0)
+  `LGS_ASSERT(SaluResult_A, (dest.salu_en & ~salu_valid_i) == '0, clk_i, !rst_ni)
+  `LGS_ASSERT(ColorResult_A, dest.color_en |-> color_valid_i, clk_i, !rst_ni)
+
+endmodule
