@@ -15,7 +15,7 @@ BUILDS = \
   "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256" \
   "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
 
-.PHONY: all lint test elab mutants synth pnr clean
+.PHONY: all lint test targets elab mutants synth pnr clean
 
 all: lint test elab
 
@@ -29,8 +29,15 @@ lint:
 	  $(SLANG) -q --error-limit 20 $(INCLUDES) --top lgs_top $$sparams $(TOP_FILES); \
 	done
 
+JOBS ?= 4
+
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) -m "not long" dv
+
+# eight-stage top-level runs and the target measurements, outside the
+# per-landing checks because of their simulation time
+targets:
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) -m long dv/tests
 
 elab:
 	@mkdir -p $(BUILD)/elab

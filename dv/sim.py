@@ -1,9 +1,11 @@
 """Verilator build and cocotb run shared by every testbench."""
 
+import fcntl
+import hashlib
 import os
 from pathlib import Path
 
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 BUILD = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve()
@@ -38,35 +40,69 @@ def read_filelist(name):
     return out
 
 
+class _Verilator(Verilator):
+    """Verilator runner that can keep all but the toplevel's own signals private."""
+
+    public_all = True
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        if not self.public_all:
+            config = Path(self.build_dir) / "public.vlt"
+            config.parent.mkdir(parents=True, exist_ok=True)
+            config.write_text(f'`verilator_config\npublic_flat_rw -module "{self.hdl_toplevel}" -var "*"\n')
+            cmds[0] = [a for a in cmds[0] if a != "--public-flat-rw"] + [str(config)]
+        return cmds
+
+
 def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
-        extra_sources=(), seed=1, testcase=None, plusargs=()):
-    """Build once per build_name, run test_module, fail on any failed test."""
+        extra_sources=(), seed=1, testcase=None, plusargs=(), public_all=True):
+    """Build once per build_name, run test_module, fail on any failed test.
+
+    With public_all False only the toplevel's signals are visible to the
+    testbench, which makes large builds compile and run much faster.
+    """
     sources = []
     for f in filelists:
         sources += read_filelist(f)
     sources += [Path(s) for s in extra_sources]
     sources = list(dict.fromkeys(sources))
     build_dir = BUILD / build_name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=[ROOT / "rtl" / "include"],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=SIM_ARGS + ["-j", str(min(4, os.cpu_count() or 2))],
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-    )
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = _Verilator()
+    runner.public_all = public_all
+
+    # one build per source state; parallel test processes share it
+    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), SIM_ARGS, public_all)).encode())
+    for source in sources + sorted((ROOT / "rtl" / "include").glob("*")):
+        digest.update(Path(source).read_bytes())
+    stamp = build_dir / "build.stamp"
+    with open(build_dir / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not (stamp.exists() and stamp.read_text() == digest.hexdigest() and (build_dir / toplevel).exists()):
+            stamp.unlink(missing_ok=True)
+            runner.build(
+                sources=sources,
+                includes=[ROOT / "rtl" / "include"],
+                hdl_toplevel=toplevel,
+                parameters=parameters or {},
+                build_args=SIM_ARGS + ["-j", str(min(4, os.cpu_count() or 2))],
+                build_dir=build_dir,
+                timescale=("1ns", "1ps"),
+            )
+            stamp.write_text(digest.hexdigest())
+        fcntl.flock(lock, fcntl.LOCK_UN)
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
+        hdl_toplevel_lang="verilog",
         build_dir=build_dir,
         test_dir=test_dir,
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
-        results_xml=str(build_dir / f"results_{test_module}.xml"),
+        results_xml=str(build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"),
     )
     total, failed = get_results(Path(results))
     assert total > 0, f"{test_module}: no test ran"
