@@ -85,8 +85,18 @@ A frame is dropped and counted by reason (see `Drop and error counters`_) when
 it is shorter than 60 bytes, longer than 9,216 bytes, flagged ``err``, has a
 ``tkeep`` error, starts without ``sop`` or receives ``sop`` before its
 ``tlast``. After a beat without ``sop`` outside a frame the port discards beats
-until the next ``sop``. Only complete, good frames enter the pipeline, so a
-dropped frame changes no state other than its drop counter.
+until the next ``sop``. Such a lost fragment ends at its ``tlast`` beat or at
+the next ``sop``, and each lost fragment is counted once, so two fragments
+without ``sop`` that follow each other count two. Only complete, good frames
+enter the pipeline, so a dropped frame changes no state other than its drop
+counter.
+
+When one frame has several faults, it is counted once, under the first reason
+of this list that applies: ``tkeep`` not all ones before ``tlast``, ``tkeep``
+on ``tlast`` zero or not contiguous, ``err``, longer than 9,216 bytes, shorter
+than 60 bytes, no room in the port buffer. A ``sop`` inside an open frame
+drops the open frame as ``RxDropNoEop`` whatever else was wrong with it, and
+the ``sop`` beat starts a new frame.
 
 Egress streams
 ~~~~~~~~~~~~~~

@@ -75,7 +75,8 @@ TCP and UDP checksums
 
 When ``meta.csum.l4_kind`` is L4Tcp or L4Udp, the L4 header starts at image
 byte ``l4_off`` = ``meta.csum.l4_off`` and its checksum ``HC`` is the 16-bit
-word at ``l4_off`` + 16 (TCP) or ``l4_off`` + 6 (UDP). The checksum is updated
+word at ``l4_off`` + 16 (TCP) or ``l4_off`` + 6 (UDP) of the image as it
+reaches the deparser, so a checksum written by an action is the one updated. The checksum is updated
 by RFC 1624 equation 3::
 
   HC' = ~(~HC + ~m + m')

@@ -333,8 +333,10 @@ Bits      Field           Meaning
 47:43     reserved        ignored
 ========  ==============  ====================================================
 
-An operand is the read value of its container. Class 3 selects the action data
-of the entry instead. The programs themselves are described with the stateful
+An operand is the read value of its container in the PHV as it entered the
+stage, like every container that an index select or ``color_src`` names, so no
+operation of the same word changes them. Class 3 selects the action data of
+the entry instead. The programs themselves are described with the stateful
 array.
 
 Counter and meter controls

@@ -74,9 +74,12 @@ class PortIngress:
             self.skipping = False
             self.open = True
         elif not self.open:
+            # one count per lost fragment, which ends at its tlast beat
             if not self.skipping:
                 events.append(("drop", RX_NO_SOP))
                 self.skipping = True
+            if beat.last:
+                self.skipping = False
             return events
 
         if beat.last:

@@ -103,11 +103,11 @@ def test_ingress_drop_reasons():
         assert [after[r] - before[2][r] for r in range(8)] == [int(r == reason) for r in range(8)]
     assert len(m.waiting[2]) == len(cases)
 
-    # exactly 60 and 9216 bytes pass, a fragment without sop is one drop until the next sop
+    # exactly 60 and 9216 bytes pass, each lost fragment without sop is one drop
     assert len(m.ingress_frame(3, good[:60])) == 1
     assert len(m.ingress_frame(3, good + bytes(9216 - len(good)))) == 1
     stray = frame_to_beats(good)[1:] + frame_to_beats(good)[2:]
-    assert m.ingress_beats(3, stray) == [] and m.rx_drops[3][I.RX_NO_SOP] == 1
+    assert m.ingress_beats(3, stray) == [] and m.rx_drops[3][I.RX_NO_SOP] == 2
 
 
 def test_epochs_and_banks():
