@@ -1,0 +1,38 @@
+import json
+import os
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TB = ROOT / "dv" / "tb" / "lgs_tb.sv"
+
+BUILDS = {
+    "top_s1": {"NUM_STAGES": 1, "EXACT_DEPTH": 256},
+    "top_s8": {"NUM_STAGES": 8},
+}
+
+
+def run_top(test_module, build, testcase=None, seed=1):
+    import sys
+    sys.path.insert(0, str(ROOT / "dv"))
+    from sim import run
+
+    parameters = BUILDS[build]
+    plusargs = [f"+{k}={v}" for k, v in parameters.items()]
+    run(toplevel="lgs_tb", filelists=["lgs_top.f"], test_module=test_module,
+        test_dir=Path(__file__).resolve().parent, build_name=build,
+        parameters=parameters, extra_sources=[TB], seed=seed, testcase=testcase,
+        plusargs=plusargs)
+
+
+def results_path():
+    build = Path(os.environ.get("LGS_BUILD", ROOT / "build"))
+    build.mkdir(parents=True, exist_ok=True)
+    return build / "results.json"
+
+
+def record_result(name, values):
+    """Merge one target measurement into results.json of the build directory."""
+    path = results_path()
+    data = json.loads(path.read_text()) if path.exists() else {}
+    data[name] = values
+    path.write_text(json.dumps(data, indent=2, sort_keys=True) + "\n")

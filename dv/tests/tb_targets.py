@@ -1,0 +1,239 @@
+import random
+
+import cocotb
+import env  # noqa: F401, before the model imports
+from cocotb.triggers import FallingEdge
+from lgsmodel import encoder as enc
+
+import setups
+from common import record_result
+from env import mac, regs
+from env.lgs import RSP_VALID
+from env.top import Env
+from env.traffic import FrameMaker
+
+LATENCY_LIMIT = 200
+INSERT_LIMIT = 64
+LINE_RATE_CYCLES = 4
+SHORT_KINDS = ("ipv4_tcp", "ipv4_udp", "vlan_ipv4", "qinq_ipv4", "mpls_ipv4", "ipv6_udp")
+
+
+async def bring_up(dut, seed, watchdog, programs):
+    e = Env(dut, watchdog, seed=seed)
+    await e.start()
+    await setups.load(e.lgs, setups.parse_graph)
+    for program in programs:
+        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 1
+    await e.lgs.wait_commit_done()
+    return e
+
+
+def short_frames(maker, count, length=64):
+    """Frames of exactly `length` bytes whose header stacks take at most 8 parse steps."""
+    out = []
+    while len(out) < count:
+        frame = maker.make(maker.rng.choice(SHORT_KINDS), payload=b"")
+        if len(frame) <= length:
+            out.append(frame + maker.rng.randbytes(length - len(frame)))
+    return out
+
+
+@cocotb.test()
+async def latency(dut):
+    """EOP accepted to first egress beat, for hits and misses, one frame at a time."""
+    e = await bring_up(dut, 21, 400000, [setups.lookup_program, setups.busy_program])
+    maker = FrameMaker(21)
+    stages = e.params["NUM_STAGES"]
+    flows = [maker.sized(length) for length in (64, 64, 128, 128, 512, 512, 1500, 1500)]
+    for i, frame in enumerate(flows):
+        if i % 2 == 0:
+            key = setups.exact_key(setups.flow_of(frame))
+            status, _ = await e.lgs.exact_insert(0, key, setups.ACT_QUEUE_TTL, 5)
+            assert status == enc.ST_OK
+    samples = {"hit": [], "miss": []}
+    for round_number in range(4):
+        for i, frame in enumerate(flows):
+            before = len(e.scoreboard.latency)
+            e.sources[0].send(mac.good(frame))
+            await e.scoreboard.drain()
+            assert len(e.scoreboard.latency) == before + 1, "frame did not come out"
+            samples["hit" if i % 2 == 0 else "miss"].append((len(frame), e.scoreboard.latency[-1][2]))
+    await e.finish()
+    values = [v for kind in samples.values() for _, v in kind]
+    result = {"stages": stages, "max": max(values), "min": min(values),
+              "hit_max": max(v for _, v in samples["hit"]), "miss_max": max(v for _, v in samples["miss"]),
+              "limit": LATENCY_LIMIT}
+    dut._log.info("EOP to first egress beat at %d stages: %s", stages, result)
+    record_result(f"latency_{stages}_stages", result)
+    for length in sorted({n for n, _ in samples["hit"]}):
+        hit = sorted({v for n, v in samples["hit"] if n == length})
+        miss = sorted({v for n, v in samples["miss"] if n == length})
+        assert hit == miss, f"{length}-byte frames: hit latency {hit}, miss latency {miss}"
+    if stages <= 8:
+        assert result["max"] <= LATENCY_LIMIT, f"latency {result['max']} cycles over {LATENCY_LIMIT}"
+
+
+async def line_rate(e, frames_per_port, bad_fraction, seed):
+    """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
+
+    The scoreboard is checked by the caller after the figures are recorded.
+    """
+    rng = random.Random(seed)
+    maker = FrameMaker(seed)
+    templates = short_frames(maker, 64)
+    good = 0
+    bad = 0
+    for port in range(4):
+        for i in range(frames_per_port):
+            frame = rng.choice(templates)
+            if rng.random() < bad_fraction:
+                kind = rng.choice(mac.MALFORMED_KINDS)
+                beats = mac.malformed(kind, frame, rng)
+                slots = -(-len(beats) // 2)
+                bad += 1
+                if kind == "sop_inside":
+                    good += 1
+            else:
+                beats = mac.good(frame)
+                slots = 1
+                good += 1
+            e.sources[port].send(beats, gap=LINE_RATE_CYCLES * slots - len(beats))
+    e.harness.extend(40 * frames_per_port * 4 + 100000)
+    await e.scoreboard.drain()
+    await e.scoreboard.check_counters(e.lgs)
+    e.scoreboard.check_sinks()
+    sops = sorted(c for s in e.sources for c in s.sop_cycles)
+    eops = sorted(c for s in e.sources for c in s.eop_cycles)
+    frames = sorted((f.sof_cycle, f.eop_cycle) for sink in e.sinks for f in sink.frames)
+    ingress_window = eops[-1] - sops[0] + 1
+    egress_window = frames[-1][1] - frames[0][0] + 1
+    return {
+        "good_frames": good,
+        "bad_items": bad,
+        "egress_frames": len(frames),
+        "ingress_window_cycles": ingress_window,
+        "egress_window_cycles": egress_window,
+        "offered_good_per_cycle": round(good / ingress_window, 4),
+        "egress_per_cycle": round(len(frames) / egress_window, 4),
+        "ingress_stalls": sum(s.stalls for s in e.sources),
+        "rx_drops": sum(map(sum, e.model.rx_drops)),
+        "buffer_drops": sum(d[7] for d in e.model.rx_drops),
+        "tx_drops": sum(map(sum, e.model.tx_drops)),
+    }
+
+
+@cocotb.test()
+async def line_rate_64(dut):
+    """10,000 back-to-back 64-byte frames on four ports, all stages active, zero drops."""
+    e = await bring_up(dut, 22, 200000, [setups.lookup_program, setups.busy_program])
+    result = await line_rate(e, 2500, 0.0, 22)
+    dut._log.info("line rate: %s", result)
+    record_result(f"line_rate_{e.params['NUM_STAGES']}_stages", result)
+    e.scoreboard.assert_clean()
+    assert result["egress_frames"] == 10000, f"{result['egress_frames']} of 10000 frames came out"
+    assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
+    assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
+    assert result["egress_per_cycle"] >= 0.99, f"egress {result['egress_per_cycle']} packets per cycle"
+
+
+@cocotb.test()
+async def line_rate_malformed(dut):
+    """One slot in ten malformed: no good frame is lost and good throughput keeps up."""
+    e = await bring_up(dut, 23, 200000, [setups.lookup_program, setups.busy_program])
+    result = await line_rate(e, 2500, 0.1, 23)
+    dut._log.info("line rate with malformed frames: %s", result)
+    record_result(f"line_rate_malformed_{e.params['NUM_STAGES']}_stages", result)
+    e.scoreboard.assert_clean()
+    assert result["egress_frames"] == result["good_frames"], "good frames lost"
+    assert result["buffer_drops"] == 0, "good frames dropped for buffer space"
+    assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
+    ratio = result["egress_frames"] / result["egress_window_cycles"] / result["offered_good_per_cycle"]
+    assert ratio >= 0.99, f"good throughput {ratio:.4f} of offered"
+
+
+class FlowPool:
+    """Keys by state: hot keys are installed and in traffic, cold keys are installed only."""
+
+    def __init__(self, maker, miss_frames):
+        self.maker = maker
+        self.hot = []
+        self.cold = []
+        self.miss_frames = miss_frames
+
+    def new_flow(self):
+        frame = self.maker.sized(64)
+        return setups.exact_key(setups.flow_of(frame)), frame
+
+
+async def feed_traffic(e, pool, stop, rng):
+    """Keep every port at line rate with hot keys and misses."""
+    while not stop["now"]:
+        await FallingEdge(e.dut.clk)
+        for source in e.sources:
+            if len(source.queue) < 4:
+                if pool.hot and rng.random() < 0.8:
+                    frame = rng.choice(pool.hot)[1]
+                else:
+                    frame = rng.choice(pool.miss_frames)
+                source.send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
+
+
+async def timed_insert(lgs, harness, key, action, data):
+    """Insert with the cycles from the last descriptor write to the visible response."""
+    responses = await lgs.run(enc.args(enc.exact_key(key), 2))
+    assert all(r.status == enc.ST_OK for r in responses)
+    words = enc.exact_insert(0, key, action, data)[-1]
+    lgs._tagged([words])
+    expect = lgs.model.execute([words])[0]
+    resp = await lgs.push(words)
+    assert resp == regs.RESP_OKAY
+    start = harness.cycle
+    while not await lgs.read(regs.RSP_STATUS) & RSP_VALID:
+        pass
+    cycles = harness.cycle - start
+    rsp = await lgs.pop()
+    assert expect.check(rsp), f"insert answered {rsp.name} moves {rsp.moves}, model {expect.response}"
+    expect.accept(rsp)
+    return rsp, cycles
+
+
+@cocotb.test()
+async def cuckoo_inserts(dut):
+    """1,000 inserts under full traffic up to 90% load, each answered within 64 cycles."""
+    e = await bring_up(dut, 24, 3000000, [setups.lookup_program])
+    rng = random.Random(24)
+    maker = FrameMaker(24)
+    capacity = 4 * e.params["EXACT_DEPTH"]
+    target = int(0.9 * capacity)
+    pool = FlowPool(maker, [maker.sized(64) for _ in range(32)])
+    stop = {"now": False}
+    cocotb.start_soon(feed_traffic(e, pool, stop, rng))
+
+    installed = 0
+    full = 0
+    timings = []
+    moves_seen = []
+    for number in range(1000):
+        if installed >= target:
+            victim = pool.cold.pop(rng.randrange(len(pool.cold)))
+            assert await e.lgs.exact_delete(0, victim[0]) == enc.ST_OK
+            installed -= 1
+        key, frame = pool.new_flow()
+        rsp, cycles = await timed_insert(e.lgs, e.harness, key, setups.ACT_EGRESS, 4 + number % 200)
+        timings.append(cycles)
+        if rsp.status == enc.ST_FULL:
+            full += 1
+            continue
+        assert rsp.status == enc.ST_OK, f"insert {number} at load {installed / capacity:.2f}: {rsp.name}"
+        installed += 1
+        moves_seen.append(rsp.moves)
+        (pool.hot if number % 3 == 0 else pool.cold).append((key, frame))
+    stop["now"] = True
+    await e.finish()
+    result = {"inserts": len(timings), "max_cycles": max(timings), "mean_cycles": round(sum(timings) / len(timings), 1),
+              "over_limit": sum(1 for t in timings if t > INSERT_LIMIT), "max_moves": max(moves_seen), "full": full,
+              "final_load": round(installed / capacity, 3), "limit": INSERT_LIMIT}
+    dut._log.info("cuckoo inserts: %s", result)
+    record_result("cuckoo_inserts", result)
+    assert result["over_limit"] == 0, f"{result['over_limit']} inserts took over {INSERT_LIMIT} cycles"
