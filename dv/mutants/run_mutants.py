@@ -1,0 +1,99 @@
+"""Apply each mutant of the enabled units to a copy of the tree and run its test.
+
+A mutant is killed when its test fails with a built simulator (a cycle
+watchdog or an assertion counts). A build error or a wall-clock time-out
+is not a kill. Any survivor that is not waived fails the run.
+"""
+
+import csv
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+HERE = Path(__file__).resolve().parent
+WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "mutants"
+TIMEOUT = int(os.environ.get("LGS_MUTANT_TIMEOUT", "1500"))
+
+
+def listed(name):
+    path = HERE / name
+    if not path.exists():
+        return {}
+    out = {}
+    for line in path.read_text().splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            key, _, reason = line.partition(" ")
+            out[key] = reason.strip()
+    return out
+
+
+def run_one(row):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in ("rtl", "dv"):
+        shutil.copytree(ROOT / item, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
+    source = tree / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved; it must still be there exactly once
+        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return row["id"], "line gone"
+        index = found[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    source.write_text("".join(lines))
+    env = dict(os.environ, LGS_BUILD=str(tree / "build"))
+    try:
+        proc = subprocess.run(
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *row["test"].split()],
+            cwd=tree, env=env, capture_output=True, text=True, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return row["id"], "timeout"
+    log = proc.stdout + proc.stderr
+    (tree / "pytest.log").write_text(log)
+    if proc.returncode == 0:
+        return row["id"], "survived"
+    built = [p for p in (tree / "build").glob("*/*")
+             if p.is_file() and not p.suffix and os.access(p, os.X_OK)]
+    if not built:
+        return row["id"], "build error"
+    return row["id"], "killed"
+
+
+def main():
+    enabled = listed("enabled.txt")
+    waived = listed("waived.txt")
+    with (HERE / "mutants.tsv").open() as handle:
+        rows = [r for r in csv.DictReader(handle, delimiter="\t") if r["unit"] in enabled]
+    if not rows:
+        print("no unit enabled for mutants")
+        return 1
+    jobs = int(os.environ.get("LGS_MUTANT_JOBS", "3"))
+    with ThreadPoolExecutor(jobs) as pool:
+        results = dict(pool.map(run_one, rows))
+    bad = 0
+    for row in rows:
+        outcome = results[row["id"]]
+        note = ""
+        if outcome in ("line gone", "build error"):
+            note = " (row to be removed from the table)"
+        elif outcome != "killed":
+            if outcome == "survived" and row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            else:
+                bad += 1
+        print(f'{row["id"]} {row["unit"]:9} {row["file"]}:{row["line"]} {outcome}{note}')
+    print(f"mutants: {len(rows) - bad} ok, {bad} not killed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
