@@ -1,0 +1,53 @@
+export PLATFORM = asap7
+
+UNIT ?= lgs_top
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+REPO := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# file list per unit
+FILELIST = $(strip \
+  $(if $(filter lgs_top,$(UNIT)),lgs_top.f, \
+  $(if $(filter lgs_parse%,$(UNIT)),lgs_parse.f, \
+  $(if $(filter lgs_deparse%,$(UNIT)),lgs_deparse.f, \
+  $(if $(filter lgs_port_in%,$(UNIT)),lgs_port_in.f, \
+  $(if $(filter lgs_ctrl%,$(UNIT)),lgs_ctrl.f, \
+  lgs_stage.f))))))
+
+export VERILOG_FILES := $(shell cd $(REPO) && python3 dv/sim.py $(FILELIST))
+export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
+# the RAM wrappers map onto the platform macros only in the flow
+export VERILOG_DEFINES = -D LGS_MACROS
+export SDC_FILE = $(REPO)/syn/constraint.sdc
+
+# reduced sizes for unit runs, overridden by PARAMS="NAME VALUE ..."
+PARAMS_lgs_salu = DEPTH 256
+PARAMS_lgs_exact = DEPTH 256
+PARAMS_lgs_action = SALU_DEPTH 256
+PARAMS_lgs_stage = EXACT_DEPTH 256 SALU_DEPTH 256 TCAM_ENTRIES 16
+PARAMS ?= $(PARAMS_$(UNIT))
+export VERILOG_TOP_PARAMS = $(PARAMS)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# macros the RAM wrappers map onto
+MACROS = \
+  fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39 \
+  fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
