@@ -190,6 +190,104 @@ async def status_codes(dut):
     bench.check()
 
 
+def moved_inserts(bench):
+    return sum(n for moves, n in bench.moves.items() if moves)
+
+
+async def fill_and_look_up(bench, count, rng):
+    """Fill with cuckoo moves, then look up every installed key once."""
+    before = moved_inserts(bench)
+    await fill(bench, count, rng)
+    moved = moved_inserts(bench) - before
+    bench.dut._log.info(
+        "seeds %#x %#x: %d keys, %d inserts with moves, stash %d",
+        bench.model.seed_a, bench.model.seed_b, count, moved, len(bench.stash()))
+    assert moved > 0, "no insert moved a key"
+    for key in bench.key_list():
+        await bench.lookup_once(key)
+    bench.check()
+    bench.check_structure()
+
+
+async def empty_table(bench):
+    for key in list(bench.model.keys):
+        req = await bench.delete(key)
+        assert req.status == ST_OK
+    assert bench.stash() == []
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def seeded_moves(dut):
+    """Victim hashes follow written seeds, including an explicit zero."""
+    bench = await bench_up(dut, 7)
+    rng = random.Random(SEED + 7)
+    count = (TABLE * 3) // 4
+
+    # nonzero seeds
+    seed_a, seed_b = rng.getrandbits(32) | 1, rng.getrandbits(32) | 1
+    req = await bench.seed(seed_a, seed_b)
+    assert req.status == ST_OK
+    assert int(dut.seed_a_o.value) == seed_a and int(dut.seed_b_o.value) == seed_b
+    await fill_and_look_up(bench, count, rng)
+    await empty_table(bench)
+
+    # zero written back
+    req = await bench.seed(0, 0)
+    assert req.status == ST_OK
+    assert int(dut.seed_a_o.value) == 0 and int(dut.seed_b_o.value) == 0
+    await fill_and_look_up(bench, count, rng)
+    await empty_table(bench)
+
+    # one seed only
+    req = await bench.seed(0, seed_b)
+    assert req.status == ST_OK
+    await fill_and_look_up(bench, count, rng)
+    await bench.cycles(20)
+    bench.check()
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def stash_keys(dut):
+    """Keys held in the stash are found by insert, delete and lookup."""
+    bench = await bench_up(dut, 8)
+    rng = random.Random(SEED + 8)
+    while len(bench.stash()) < 3:
+        req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
+        assert req.status == ST_OK, f"insert at {len(bench.model.keys)} keys gave {req.status}"
+    bench.check()
+    bench.check_structure()
+    held = [e["key"] for e in bench.stash()]
+    placed = [k for k in bench.key_list() if k not in held][:3]
+
+    # duplicates of stash and table keys
+    for key in held + placed:
+        req = await bench.insert(key, 0xA5, 0x5A5A5A5A)
+        assert req.status == ST_DUP, f"key {key:#x} gave {req.status}"
+    assert sorted(e["key"] for e in bench.stash()) == sorted(held)
+
+    # delete from the stash
+    for key in held:
+        req = await bench.delete(key)
+        assert req.status == ST_OK, f"key {key:#x} gave {req.status}"
+        assert key not in [e["key"] for e in bench.stash()]
+        await bench.lookup_once(key)
+        req = await bench.delete(key)
+        assert req.status == ST_MISSING
+    bench.check()
+    bench.check_structure()
+
+    # reinsert with new contents
+    for key in held:
+        req = await bench.insert(key, 0x3C, key & 0xFFFFFFFF)
+        assert req.status == ST_OK
+        await bench.lookup_once(key)
+        req = await bench.insert(key, 0, 0)
+        assert req.status == ST_DUP
+    await bench.cycles(20)
+    bench.check()
+    bench.check_structure()
+
+
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def victim_double_error(dut):
     """An uncorrectable victim aborts the insert with nothing written."""
@@ -280,10 +378,16 @@ async def victim_double_error(dut):
     await bench.flip(w, s, [VALID_BIT - 3, 5])
     bench.corrupt = {(w, s): "dbe"}
     bench.placement = where
-    bench.lookups_on = True
     before = bench.snapshot()
+
+    # with lookups off only the engine reads the damaged candidate
+    first_event = len(bench.events)
     req = await bench.insert(key, 1, 1)
     assert req.status == ST_ECC_ERROR
+    await bench.cycles(4)
+    dbe_events = [e for e in bench.events[first_event:] if e[1] == 1]
+    assert any(((e[3] >> 12) & 3, e[3] & 0xFFF) == (w, s) for e in dbe_events), "no dbe event for the candidate"
+    bench.lookups_on = True
     req = await bench.delete(occupant)
     assert req.status == ST_ECC_ERROR
     req = await bench.insert(occupant, 1, 1)

@@ -13,7 +13,7 @@ import parse_graphs as g
 from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
 from parse_model import (PERR_BUDGET, PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_NONE,
                          PERR_STACK, PERR_TRUNC, POLICY_CONTINUE, POLICY_CPU, POLICY_DROP,
-                         SLOT_DROP, SLOT_PUNT)
+                         SLOT_DROP, SLOT_PUNT, Entry)
 
 MIN_FRAME = 60
 
@@ -406,3 +406,46 @@ async def test_random_entries(dut):
     dut._log.info(f"error codes seen {sorted(codes)}, "
                   f"step counts up to {max(r.steps for _, r, _, _ in env.results)}")
     assert len(codes) >= 5, codes
+
+
+@cocotb.test()
+async def test_length_field_truncated(dut):
+    """A length field that reaches into a truncated lookahead piece ends the frame as truncated."""
+    env = ParseEnv(dut, seed=22)
+    entry = Entry(0x50, accept=True, shift_len=True, len_pos=16, len_width=2, shift=0, len_min=0)
+    await env.setup(g.make_config([entry], init_state=0x50, init_off0=63, init_off1=0,
+                                  policy=POLICY_CONTINUE))
+    short = env.add_frame(0, bytes(range(64)))
+    long = env.add_frame(1, bytes((7 * i + 3) & 0xFF for i in range(200)))
+    await finish(env, 2000)
+    by_ident = {f.ident: r for f, r, _, _ in env.results}
+    assert by_ident[short.ident].perr == PERR_TRUNC
+    assert by_ident[long.ident].perr == PERR_NONE
+    # the field is the low two bits of frame byte 64
+    assert by_ident[long.ident].payload_off == 3
+
+
+@cocotb.test()
+async def test_length_field_pieces(dut):
+    """Truncation of the piece that holds the length field, for fields at piece edges."""
+    rng = random.Random(24)
+    env = ParseEnv(dut, seed=24, gnt_prob=0.7)
+    await env.start()
+    codes = set()
+
+    # piece 0 or piece 1 placed past the 256-byte limit
+    for len_pos, len_width in [(0, 1), (15, 1), (16, 1), (15, 2), (14, 3), (13, 4), (12, 8)]:
+        for off0, off1 in [(255, 0), (0, 255)]:
+            entry = Entry(state_mask=0, accept=True, shift_len=True, len_pos=len_pos,
+                          len_width=len_width)
+            cfg = g.make_config([entry], init_state=0, init_off0=off0, init_off1=off1,
+                                policy=POLICY_CONTINUE)
+            env.program(cfg)
+            await env.commit()
+            for _ in range(12):
+                length = rng.choice([60, 64, 255, 256, rng.randrange(60, 300)])
+                env.add_frame(rng.randrange(4), bytes(rng.getrandbits(8) for _ in range(length)))
+            await env.drain(20000)
+            codes |= {r.perr for _, r, _, _ in env.results}
+    env.check()
+    assert {PERR_NONE, PERR_TRUNC} <= codes, codes
