@@ -208,20 +208,6 @@ module lgs_cntmtr
 
   // assertions
 `ifndef SYNTHESIS
-  // flops are random until the first reset, so checks start with it
-  logic checks_on;
-  logic checks_off;
-
-  initial checks_on = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      checks_on <= 1'b1;
-    end
-  end
-
-  assign checks_off = !rst_ni || !checks_on;
-
   logic [CntMtrLatency-1:0] mtr_hist_q;
   logic [CntMtrLatency-1:0] ctl_hist_q;
   logic [              2:0] cnt_hist_q;
@@ -239,16 +225,15 @@ module lgs_cntmtr
   end
 `endif
 
-  `LGS_ASSERT_NEVER(ReqCtlExclusive_A, req_valid_i && ctl_valid_i, clk_i, checks_off)
-  `LGS_ASSERT_NEVER(ReqBeforeInit_A, (req_valid_i || ctl_valid_i) && !init_done_q, clk_i,
-                    checks_off)
+  `LGS_ASSERT_NEVER(ReqCtlExclusive_A, req_valid_i && ctl_valid_i, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ReqBeforeInit_A, (req_valid_i || ctl_valid_i) && !init_done_q, clk_i, !rst_ni)
   `LGS_ASSERT(CtlOpKnown_A,
               ctl_valid_i |-> ctl_op_i inside {CtrlCntRead, CtrlMeterCfg, CtrlMeterRead, CtrlScrub},
-              clk_i, checks_off)
-  `LGS_ASSERT(ColorLatency_A, color_valid_o == mtr_hist_q[CntMtrLatency-1], clk_i, checks_off)
-  `LGS_ASSERT(CtlLatency_A, ctl_rvalid_o == ctl_hist_q[CntMtrLatency-1], clk_i, checks_off)
-  `LGS_ASSERT(CntResultAligned_A, cnt_res_valid == cnt_hist_q[2], clk_i, checks_off)
-  `LGS_ASSERT_KNOWN(ColorValidKnown_A, color_valid_o, clk_i, checks_off)
-  `LGS_ASSERT_KNOWN(CtlValidKnown_A, ctl_rvalid_o, clk_i, checks_off)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(ColorLatency_A, color_valid_o == mtr_hist_q[CntMtrLatency-1], clk_i, !rst_ni)
+  `LGS_ASSERT(CtlLatency_A, ctl_rvalid_o == ctl_hist_q[CntMtrLatency-1], clk_i, !rst_ni)
+  `LGS_ASSERT(CntResultAligned_A, cnt_res_valid == cnt_hist_q[2], clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(ColorValidKnown_A, color_valid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(CtlValidKnown_A, ctl_rvalid_o, clk_i, !rst_ni)
 
 endmodule

@@ -262,20 +262,6 @@ module lgs_cntmtr_cnt
 
   // assertions
 `ifndef SYNTHESIS
-  // flops are random until the first reset, so checks start with it
-  logic checks_on;
-  logic checks_off;
-
-  initial checks_on = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      checks_on <= 1'b1;
-    end
-  end
-
-  assign checks_off = !rst_ni || !checks_on;
-
   logic c4_hit;
   logic c5_hit;
   logic c4_same;
@@ -287,14 +273,14 @@ module lgs_cntmtr_cnt
   assign c5_same = {c2_base_q.pair, c2_base_q.dbe} == {c5_q.pair, c5_q.dbe};
 `endif
 
-  `LGS_ASSERT_NEVER(OpDuringSweep_A, op_valid_i && sweep_i, clk_i, checks_off)
+  `LGS_ASSERT_NEVER(OpDuringSweep_A, op_valid_i && sweep_i, clk_i, !rst_ni)
   `LGS_ASSERT(NearForward_A, c2_q.valid |-> c2_near_q == (c3_q.valid && c3_q.index == c2_q.index),
-              clk_i, checks_off)
-  `LGS_ASSERT(FarForward4_A, c2_q.valid && !c2_near_q && c4_hit |-> c4_same, clk_i, checks_off)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(FarForward4_A, c2_q.valid && !c2_near_q && c4_hit |-> c4_same, clk_i, !rst_ni)
   `LGS_ASSERT(FarForward5_A, c2_q.valid && !c2_near_q && !c4_hit && c5_hit |-> c5_same, clk_i,
-              checks_off)
+              !rst_ni)
   `LGS_ASSERT_NEVER(PktWriteAfterDbe_A,
                     c2_q.valid && (c2_q.op == CntOpPkt) && c2_old.dbe && c2_split.we, clk_i,
-                    checks_off)
+                    !rst_ni)
 
 endmodule

@@ -399,38 +399,22 @@ module lgs_cntmtr_mtr
   assign evt_o           = evt_q;
 
   // assertions
-`ifndef SYNTHESIS
-  // flops are random until the first reset, so checks start with it
-  logic checks_on;
-  logic checks_off;
-
-  initial checks_on = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      checks_on <= 1'b1;
-    end
-  end
-
-  assign checks_off = !rst_ni || !checks_on;
-`endif
-
-  `LGS_ASSERT_NEVER(OpDuringSweep_A, op_valid_i && sweep_i, clk_i, checks_off)
+  `LGS_ASSERT_NEVER(OpDuringSweep_A, op_valid_i && sweep_i, clk_i, !rst_ni)
   `LGS_ASSERT(NearForward_A,
               m4_q.valid |-> m4_near_q == (m5_rec_q.valid && m5_rec_q.index == m4_q.index), clk_i,
-              checks_off)
-  `LGS_ASSERT(ConfigForward_A, m2_q.valid |-> m2_near_q == (m3_q.valid && m3_q.index == m2_q.index),
-              clk_i, checks_off)
+              !rst_ni)
+  `LGS_ASSERT(ConfigForward_A,
+              m2_q.valid |-> m2_near_q == (m3_q.valid && m3_q.index == m2_q.index), clk_i, !rst_ni)
   `LGS_ASSERT(
       SourcesAgree_A,
       m3_q.valid && m3_from_ram_q |-> m3_far_hit == '0 && !(m4_q.valid && m4_q.index == m3_q.index),
-      clk_i, checks_off)
+      clk_i, !rst_ni)
   `LGS_ASSERT(
       FarSourceExists_A,
       m3_q.valid && !m3_from_ram_q |-> m3_far_hit != '0 || (m4_q.valid && m4_q.index == m3_q.index),
-      clk_i, checks_off)
-  `LGS_COVER(BucketNear_C, m4_q.valid && m4_q.op == MtrOpPkt && m4_near_q, clk_i, checks_off)
-  `LGS_COVER(BucketFar_C, m3_q.valid && m3_far_hit[HistoryDepth], clk_i, checks_off)
-  `LGS_ASSERT_NEVER(WriteAfterDbe_A, ram_we && !sweep_i && m5_q.dbe, clk_i, checks_off)
+      clk_i, !rst_ni)
+  `LGS_COVER(BucketNear_C, m4_q.valid && m4_q.op == MtrOpPkt && m4_near_q, clk_i, !rst_ni)
+  `LGS_COVER(BucketFar_C, m3_q.valid && m3_far_hit[HistoryDepth], clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WriteAfterDbe_A, ram_we && !sweep_i && m5_q.dbe, clk_i, !rst_ni)
 
 endmodule

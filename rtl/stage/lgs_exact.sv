@@ -148,23 +148,12 @@ module lgs_exact
   end
 `endif
 
-`ifndef SYNTHESIS
-  // the simulator can evaluate a clock edge at time zero on random state,
-  // before reset is applied, so the checks start after the first edge
-  bit armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) armed <= 1'b1;
-`endif
-
   `LGS_ASSERT_INIT(ExactDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
   `LGS_ASSERT_INIT(ExactStage_A, STAGE < MaxStages)
-  `LGS_ASSERT(InsertBound_A, waiting_q |-> wait_q <= WaitW'(InsertBound), clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(ReqHeld_A, tbl_req_valid_i && !tbl_req_ready_o |=> tbl_req_valid_i, clk_i,
-              !rst_ni || !armed)
+  `LGS_ASSERT(InsertBound_A, waiting_q |-> wait_q <= WaitW'(InsertBound), clk_i, !rst_ni)
+  `LGS_ASSERT(ReqHeld_A, tbl_req_valid_i && !tbl_req_ready_o |=> tbl_req_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT(ReqStable_A, tbl_req_valid_i && !tbl_req_ready_o |=> $stable(tbl_req_i), clk_i,
-              !rst_ni || !armed)
-  `LGS_ASSERT(EccKnown_A, !$isunknown(ecc_evt_o.valid), clk_i, !rst_ni || !armed)
+              !rst_ni)
+  `LGS_ASSERT(EccKnown_A, !$isunknown(ecc_evt_o.valid), clk_i, !rst_ni)
 
 endmodule

@@ -619,33 +619,20 @@ module lgs_exact_engine
   end
 `endif
 
-`ifndef SYNTHESIS
-  // the simulator can evaluate a clock edge at time zero on random state,
-  // before reset is applied, so the checks start after the first edge
-  bit armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) armed <= 1'b1;
-`endif
-
   `LGS_ASSERT_INIT(EngDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
-  `LGS_ASSERT_KNOWN(EngStateKnown_A, state_q, clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(ReqKnown_A, tbl_req_valid_i |-> !$isunknown(tbl_req_i), clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(ReadyAfterSweep_A, tbl_req_ready_o |-> init_done_o, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT_KNOWN(EngStateKnown_A, state_q, clk_i, !rst_ni)
+  `LGS_ASSERT(ReqKnown_A, tbl_req_valid_i |-> !$isunknown(tbl_req_i), clk_i, !rst_ni)
+  `LGS_ASSERT(ReadyAfterSweep_A, tbl_req_ready_o |-> init_done_o, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(CountOverflow_A,
-                    count_inc && count_q == CountW'(NumWays * DEPTH + StashEntries), clk_i,
-                    !rst_ni || !armed)
-  `LGS_ASSERT_NEVER(CountUnderflow_A, count_dec && count_q == '0, clk_i, !rst_ni || !armed)
+                    count_inc && count_q == CountW'(NumWays * DEPTH + StashEntries), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(CountUnderflow_A, count_dec && count_q == '0, clk_i, !rst_ni)
   `LGS_ASSERT(MirrorAgrees_A,
               state_q == EngCheck |-> (entry_valid & ~dbe_q) == (cand_full_q & ~dbe_q), clk_i,
-              !rst_ni || !armed)
+              !rst_ni)
   `LGS_ASSERT(VictimValid_A, state_q == EngHashOpt |-> (opt_valid & ~dbe_q & ~entry_valid) == '0,
-              clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(OneWritePerMove_A, state_q == EngWrite |-> $countones(b_we_o) == 1, clk_i,
-              !rst_ni || !armed)
-  `LGS_ASSERT(RspPulse_A, tbl_rsp_o.valid |=> !tbl_rsp_o.valid || $past(accept), clk_i,
-              !rst_ni || !armed)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(OneWritePerMove_A, state_q == EngWrite |-> $countones(b_we_o) == 1, clk_i, !rst_ni)
+  `LGS_ASSERT(RspPulse_A, tbl_rsp_o.valid |=> !tbl_rsp_o.valid || $past(accept), clk_i, !rst_ni)
 
   `LGS_COVER(LongPath_C, state_q == EngChoose && found && level == MovesW'(MaxMoves), clk_i,
              !rst_ni)

@@ -197,22 +197,11 @@ module lgs_exact_lookup
   assign res_data_o   = res_data_q;
   assign err_o        = err_q;
 
-`ifndef SYNTHESIS
-  // the simulator can evaluate a clock edge at time zero on random state,
-  // before reset is applied, so the checks start after the first edge
-  bit armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) armed <= 1'b1;
-`endif
-
   `LGS_ASSERT_INIT(LkpDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
-  `LGS_ASSERT_KNOWN(LkpValidKnown_A, lkp_valid_i, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT_KNOWN(LkpValidKnown_A, lkp_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT(LkpKeyKnown_A, lkp_valid_i |-> !$isunknown({lkp_key_i, lkp_crc_a_i, lkp_crc_b_i}),
-              clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(ResOneHot_A, res_valid_o |-> !(res_hit_o && res_dbe_o), clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(ResKnown_A, res_valid_o |-> !$isunknown({res_hit_o, res_dbe_o}), clk_i,
-              !rst_ni || !armed)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(ResOneHot_A, res_valid_o |-> !(res_hit_o && res_dbe_o), clk_i, !rst_ni)
+  `LGS_ASSERT(ResKnown_A, res_valid_o |-> !$isunknown({res_hit_o, res_dbe_o}), clk_i, !rst_ni)
 
 endmodule

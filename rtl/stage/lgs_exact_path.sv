@@ -242,23 +242,13 @@ module lgs_exact_path
   end
 `endif
 
-`ifndef SYNTHESIS
-  // the simulator can evaluate a clock edge at time zero on random state,
-  // before reset is applied, so the checks start after the first edge
-  bit armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) armed <= 1'b1;
-`endif
-
   `LGS_ASSERT_INIT(PathDepth_A, DEPTH >= 256 && DEPTH <= 4096)
-  `LGS_ASSERT(PathDistinct_A, exec_i |-> path_distinct, clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(PathLinked_A, exec_i |-> path_linked, clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(PathMoves_A, moves_q <= MovesW'(MaxMoves), clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(PathLevel_A, level_q <= MovesW'(MaxMoves), clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(PathUsed_A, exec_i |-> path_used_q[moves_q], clk_i, !rst_ni || !armed)
+  `LGS_ASSERT(PathDistinct_A, exec_i |-> path_distinct, clk_i, !rst_ni)
+  `LGS_ASSERT(PathLinked_A, exec_i |-> path_linked, clk_i, !rst_ni)
+  `LGS_ASSERT(PathMoves_A, moves_q <= MovesW'(MaxMoves), clk_i, !rst_ni)
+  `LGS_ASSERT(PathLevel_A, level_q <= MovesW'(MaxMoves), clk_i, !rst_ni)
+  `LGS_ASSERT(PathUsed_A, exec_i |-> path_used_q[moves_q], clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(PathSteps_A, (start_i || first_i) && (hash_i || mirror_step_i || choose_i),
-                    clk_i, !rst_ni || !armed)
+                    clk_i, !rst_ni)
 
 endmodule

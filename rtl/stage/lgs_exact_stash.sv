@@ -61,19 +61,9 @@ module lgs_exact_stash
     end
   end
 
-`ifndef SYNTHESIS
-  // the simulator can evaluate a clock edge at time zero on random state,
-  // before reset is applied, so the checks start after the first edge
-  bit armed;
-
-  initial armed = 1'b0;
-
-  always @(posedge clk_i) armed <= 1'b1;
-`endif
-
-  `LGS_ASSERT_NEVER(StashSetFull_A, set_i && !free_o, clk_i, !rst_ni || !armed)
-  `LGS_ASSERT_NEVER(StashSetClear_A, set_i && clear_i, clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(StashClearValid_A, clear_i |-> valid_q[clear_idx_i], clk_i, !rst_ni || !armed)
-  `LGS_ASSERT(StashUnique_A, $countones(match) <= 1, clk_i, !rst_ni || !armed)
+  `LGS_ASSERT_NEVER(StashSetFull_A, set_i && !free_o, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(StashSetClear_A, set_i && clear_i, clk_i, !rst_ni)
+  `LGS_ASSERT(StashClearValid_A, clear_i |-> valid_q[clear_idx_i], clk_i, !rst_ni)
+  `LGS_ASSERT(StashUnique_A, $countones(match) <= 1, clk_i, !rst_ni)
 
 endmodule

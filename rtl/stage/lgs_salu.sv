@@ -299,20 +299,6 @@ module lgs_salu
 
   // assertions
 `ifndef SYNTHESIS
-  // flops are random until the first reset, so checks start with it
-  logic checks_on;
-  logic checks_off;
-
-  initial checks_on = 1'b0;
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      checks_on <= 1'b1;
-    end
-  end
-
-  assign checks_off = !rst_ni || !checks_on;
-
   logic s4_hit;
   logic s5_hit;
   logic s4_same;
@@ -339,26 +325,25 @@ module lgs_salu
 
   `LGS_ASSERT_INIT(DepthRange_A, DEPTH >= 256 && DEPTH <= 16384 && (DEPTH & (DEPTH - 1)) == 0)
   `LGS_ASSERT_INIT(ArrayRange_A, ARRAY <= 1)
-  `LGS_ASSERT_NEVER(ReqCtlExclusive_A, req_valid_i && ctl_valid_i, clk_i, checks_off)
-  `LGS_ASSERT_NEVER(ReqBeforeInit_A, (req_valid_i || ctl_valid_i) && !init_done_q, clk_i,
-                    checks_off)
+  `LGS_ASSERT_NEVER(ReqCtlExclusive_A, req_valid_i && ctl_valid_i, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ReqBeforeInit_A, (req_valid_i || ctl_valid_i) && !init_done_q, clk_i, !rst_ni)
   `LGS_ASSERT(CtlOpKnown_A, ctl_valid_i |-> ctl_op_i inside {CtrlRegRead, CtrlRegWrite, CtrlScrub},
-              clk_i, checks_off)
-  `LGS_ASSERT(OutLatency_A, out_valid_o == req_hist_q[SaluLatency-1], clk_i, checks_off)
-  `LGS_ASSERT(CtlLatency_A, ctl_rvalid_o == ctl_hist_q[SaluLatency-1], clk_i, checks_off)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(OutLatency_A, out_valid_o == req_hist_q[SaluLatency-1], clk_i, !rst_ni)
+  `LGS_ASSERT(CtlLatency_A, ctl_rvalid_o == ctl_hist_q[SaluLatency-1], clk_i, !rst_ni)
   `LGS_ASSERT(CommitBusyOne_A, commit_busy_o |=> !commit_busy_o || $past(commit_i.load), clk_i,
-              checks_off)
+              !rst_ni)
   `LGS_ASSERT(NearForward_A, s2_q.valid |-> s2_near_q == (s3_q.valid && s3_q.index == s2_q.index),
-              clk_i, checks_off)
-  `LGS_ASSERT(FarForward4_A, s2_q.valid && !s2_near_q && s4_hit |-> s4_same, clk_i, checks_off)
+              clk_i, !rst_ni)
+  `LGS_ASSERT(FarForward4_A, s2_q.valid && !s2_near_q && s4_hit |-> s4_same, clk_i, !rst_ni)
   `LGS_ASSERT(FarForward5_A, s2_q.valid && !s2_near_q && !s4_hit && s5_hit |-> s5_same, clk_i,
-              checks_off)
-  `LGS_ASSERT_NEVER(WriteAfterDbe_A, s2_q.pkt && s2_old.dbe && s2_fwd.we, clk_i, checks_off)
-  `LGS_COVER(ForwardNear_C, s2_q.pkt && s2_near_q, clk_i, checks_off)
-  `LGS_COVER(ForwardFar4_C, s2_q.pkt && !s2_near_q && s4_hit, clk_i, checks_off)
-  `LGS_COVER(ForwardFar5_C, s2_q.pkt && !s2_near_q && !s4_hit && s5_hit, clk_i, checks_off)
-  `LGS_COVER(DbeForwarded_C, s2_q.pkt && s2_near_q && s3_q.dbe, clk_i, checks_off)
-  `LGS_ASSERT_KNOWN(OutValidKnown_A, out_valid_o, clk_i, checks_off)
-  `LGS_ASSERT_KNOWN(CtlValidKnown_A, ctl_rvalid_o, clk_i, checks_off)
+              !rst_ni)
+  `LGS_ASSERT_NEVER(WriteAfterDbe_A, s2_q.pkt && s2_old.dbe && s2_fwd.we, clk_i, !rst_ni)
+  `LGS_COVER(ForwardNear_C, s2_q.pkt && s2_near_q, clk_i, !rst_ni)
+  `LGS_COVER(ForwardFar4_C, s2_q.pkt && !s2_near_q && s4_hit, clk_i, !rst_ni)
+  `LGS_COVER(ForwardFar5_C, s2_q.pkt && !s2_near_q && !s4_hit && s5_hit, clk_i, !rst_ni)
+  `LGS_COVER(DbeForwarded_C, s2_q.pkt && s2_near_q && s3_q.dbe, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(OutValidKnown_A, out_valid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(CtlValidKnown_A, ctl_rvalid_o, clk_i, !rst_ni)
 
 endmodule
