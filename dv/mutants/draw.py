@@ -60,6 +60,7 @@ def candidates(unit):
     for path in files:
         lines = path.read_text().splitlines()
         in_function = False
+        in_sim_only = False
         open_parens = 0
         for number, text in enumerate(lines, 1):
             code = text.split("//")[0]
@@ -73,6 +74,13 @@ def candidates(unit):
                 in_function = "rtl/common/" in str(path)
             if re.match(r"\s*endfunction\b", code):
                 in_function = False
+                continue
+            # simulation-only checking code is not part of the design
+            if re.match(r"`ifndef SYNTHESIS", code):
+                in_sim_only = True
+            if in_sim_only:
+                if re.match(r"`endif", code):
+                    in_sim_only = False
                 continue
             if in_function or SKIP.search(code) or not code.strip():
                 continue
