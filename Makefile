@@ -15,7 +15,7 @@ BUILDS = \
   "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256" \
   "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
 
-.PHONY: all lint test targets elab mutants synth pnr clean
+.PHONY: all lint test targets elab mutants synth clean
 
 all: lint test elab
 
@@ -39,9 +39,13 @@ test:
 targets:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) -m long dv/tests
 
+# every unit once, at the smallest sizes; the default build takes Yosys about
+# half an hour and 10 GB, so it runs outside the per-landing checks
+ELAB_BUILDS = "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256"
+
 elab:
 	@mkdir -p $(BUILD)/elab
-	@set -e; for b in $(BUILDS); do \
+	@set -e; for b in $(ELAB_BUILDS); do \
 	  echo "yosys elab lgs_top $$b"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "$$(sed "s/@PARAMS@/$$(for p in $$b; do printf -- '-G%s ' $$p; done)/; s|@FILES@|$(TOP_FILES)|" syn/elab.ys)"; \
 	done
@@ -51,9 +55,6 @@ mutants:
 
 synth:
 	$(MAKE) -C syn synth
-
-pnr:
-	$(MAKE) -C syn pnr
 
 clean:
 	rm -rf $(BUILD)
