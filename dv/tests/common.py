@@ -26,6 +26,8 @@ def run_top(test_module, build, testcase=None, seed=1):
 
 def results_path():
     build = Path(os.environ.get("LGS_BUILD", ROOT / "build"))
+    if not build.is_absolute():
+        build = ROOT / build
     build.mkdir(parents=True, exist_ok=True)
     return build / "results.json"
 
