@@ -1,0 +1,173 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second set of cases was found later by reading
+the plan. Each fault below was shown with a failing case. The table gives the
+fix and the test or run that covers it. Tests are named as testbench and test
+(``dv/unit/<unit>`` for unit testbenches, ``dv/tests`` for the top level).
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - Two frames of one port share an engine. The younger one finishes first,
+       holds the engine's only output register and waits for the older one,
+       which has nowhere to finish. Across engines the waits form a loop.
+     - high
+     - A context (window, PHV, output register) is taken at admission and
+       freed only when its slot leaves the arbiter, so every wait points at an
+       older frame with its own context. A per-port share of contexts keeps
+       one slow port from taking them all.
+     - parse ``test_contention`` (mixed step counts, refused fetches, slow
+       credits, cycle watchdog) and the parser's context and order assertions
+   * - DR2
+     - A commit changes a key select and an action word. A new-epoch packet of
+       one port overtakes an old-epoch packet of another at the arbiter and
+       meets the old key select with the new word.
+     - high
+     - Every setting that a slot reads after admission has two banks selected
+       by the slot's epoch bit. Shadow writes after a commit wait for the next
+       commit. The parser pauses dispatch instead of keeping a second bank.
+     - stage ``epoch_banks_interleaved``, salu ``commit_switches_banks``,
+       deparse ``epoch_banks``, parse ``test_commit_pause``, ctrl
+       ``test_commit_epochs``, top level ``tb_e2e.commit_in_flight``
+   * - DR3
+     - The ECMP byte mask also covers exact-key byte 16, so packets of an
+       installed 5-tuple read other buckets. A commit that changes a seed
+       strands every entry.
+     - high
+     - A separate CRC-32 pair over the 16 exact-key bytes alone, with exact
+       seeds outside the epoch banks, indexes the ways. Writing the seeds while
+       entries exist returns StLocked.
+     - stage ``key_and_hashes_match_zlib``, exact ``status_codes``
+   * - DR4
+     - An insert's second argument descriptor is rejected and the buffer keeps
+       the previous key's upper bytes, so a mixed key is installed with OK.
+     - high
+     - Argument descriptors name their slot, operations name their argument
+       count, a rejected argument poisons the buffer and every operation
+       clears it.
+     - ctrl ``test_argument_poisoning``, top level
+       ``tb_cmds.argument_poisoning``
+   * - DR5
+     - A QinQ frame parsed by one VLAN state marks tag 0's header id for both
+       tags, so the deparser drops the inner tag.
+     - high
+     - The stack depth offsets the header ids marked valid as well as the
+       containers, and each stack reserves consecutive ids.
+     - parse ``test_graphs`` (QinQ, MPLS up to four labels)
+   * - DR6
+     - With two interleaved packets and two windows per engine, a fetch can
+       start only when a packet finishes.
+     - high
+     - Four contexts per engine.
+     - parse ``test_throughput`` (one slot per cycle with 8-step frames on four
+       ports)
+   * - DR7
+     - A 4-step frame stamped 102 passes an 8-step frame stamped 100 at the
+       arbiter, and a meter sees time run backwards.
+     - medium
+     - Meters use a pipeline time stamped at the output arbiter.
+     - parse: every test checks that ``ts_pipe`` rises by one per cycle on
+       every slot; cntmtr ``meter_back_to_back_and_gaps``
+   * - DR8
+     - A scrub slot reads action word 7 of a single-port RAM, and the corrected
+       word has no port cycle to be written back.
+     - medium
+     - The three action copies are one-read-one-write. Scrub write-backs use
+       the write port and skip a copy under load.
+     - stage ``action_ram_errors``
+   * - DR9
+     - Thirty-two operations fill 1,536 bits before the stateful controls.
+     - medium
+     - The action word is 2,304 bits.
+     - stage ``all_operations_in_one_word``, action ``random_words``
+   * - DR10
+     - At 17 cycles a stage the end-to-end figure misses 200 cycles at nine
+       stages, and 64 credits run out at twelve.
+     - medium
+     - The stage budget is 14 cycles and the 200-cycle target is stated for
+       eight stages. The built stage takes 16 cycles because of the meter
+       colour latency, which the README lists as a known issue.
+     - top level ``tb_targets.latency`` at one and eight stages: 166 cycles
+       at most at eight stages; twelve stages not measured
+   * - DR11
+     - With 10% budget-exhausting frames the mean is 10.4 steps against eight
+       steps per cycle, so only 0.77 frames per cycle are admitted.
+     - high
+     - Kept at eight engines. A frame costs its steps, and the specification
+       states the capacity.
+     - parse ``test_throughput``; capacity stated in the parser format
+       document
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Both exact index values are CRC-32 over the same bytes with different
+       seeds, so they differ by a constant and way 2 repeats way 0. The table
+       behaves as two choices of two-entry buckets and cannot reach 90%.
+     - high
+     - The second value of each pair is the CRC of the key bytes in reverse
+       order, and the way fields do not overlap.
+     - exact ``fill_to_full`` (first FULL above 90% at depths 256 and 1,024)
+   * - R2
+     - A cuckoo path reuses a slot, and executing it overwrites an installed
+       key in both of its places.
+     - high
+     - Slots already on the path are never read again or chosen, and
+       ``PathDistinct_A`` asserts it.
+     - exact ``crowded_slots`` (keys solved to share 12 slots)
+   * - R3
+     - A scrub reads shadow action word 20, firmware writes a new word 20, and
+       the scrub write-back restores the old word.
+     - medium
+     - A scrub write-back is dropped when its copy and index were written
+       since the scrub read or are written in that cycle.
+     - stage ``scrub_writeback_yields_to_firmware``
+   * - R4
+     - A UDP checksum of 0xFFFF with no covered field changed comes out as
+       zero, which means no checksum.
+     - high
+     - For UDP with a nonzero incoming checksum, a zero result is sent as
+       0xFFFF.
+     - deparse ``udp_checksum_rules``; model self-tests
+   * - R5
+     - A packet reads a stateful word with a double-bit error and writes it
+       back with fresh check bits, hiding the damage. An uncorrectable action
+       word has no safe substitute.
+     - medium
+     - A double-bit error blocks the write-back and travels through
+       forwarding. Each bank's error-action word is kept in flops and
+       substituted for an uncorrectable word.
+     - salu ``double_bit_error_blocks_write``,
+       ``double_bit_error_forwarded``; cntmtr
+       ``double_bit_errors_block_writes``; stage ``action_ram_errors``
+   * - R6
+     - The block is reset in the middle of an egress frame, the traffic
+       manager keeps the frame open and appends the next frame to it.
+     - high
+     - Egress ``tuser`` carries ``sof`` on the first beat of every frame, and
+       the traffic manager discards an open frame when it sees it.
+     - deparse ``reset_mid_traffic``; top level
+       ``tb_e2e.reset_under_traffic``, which resets the block alone while the
+       traffic-manager sinks keep their open frames
