@@ -121,10 +121,11 @@ the RTL of this landing.
   `make targets`, outside the per-landing checks, because an eight-stage
   simulation runs at about 35 to 70 cycles per second and each run takes 15
   to 20 minutes. `make test` runs the top-level tests on a one-stage build.
-  Of `make targets`, the four target tests were run on this landing's RTL;
-  the eight-stage end-to-end set (`test_e2e_eight_stages`) was run only on
-  an earlier revision, where all but the counter and meter cases passed, and
-  those two failed on the meter latency that this landing fixes.
+  Of `make targets`, the four target tests were run on this landing's RTL.
+  The eight-stage end-to-end set (`test_e2e_eight_stages`) was run only in
+  part, on an earlier revision: seven cases passed, and `header_stacks` and
+  `meter_classes_program` failed on the counter and meter latency mismatch
+  that this landing fixes. The other cases were not run at eight stages.
 - Four surviving mutants (M22, M23, M26 and M28 of `dv/mutants/mutants.tsv`)
   are accepted as equivalent at the unit ports on the argument given in
   `dv/mutants/waived.txt`. The requirement allows two waivers, each proved
