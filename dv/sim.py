@@ -40,28 +40,9 @@ def read_filelist(name):
     return out
 
 
-class _Verilator(Verilator):
-    """Verilator runner that can keep all but the toplevel's own signals private."""
-
-    public_all = True
-
-    def _build_command(self):
-        cmds = super()._build_command()
-        if not self.public_all:
-            config = Path(self.build_dir) / "public.vlt"
-            config.parent.mkdir(parents=True, exist_ok=True)
-            config.write_text(f'`verilator_config\npublic_flat_rw -module "{self.hdl_toplevel}" -var "*"\n')
-            cmds[0] = [a for a in cmds[0] if a != "--public-flat-rw"] + [str(config)]
-        return cmds
-
-
 def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
-        extra_sources=(), seed=1, testcase=None, plusargs=(), public_all=True):
-    """Build once per build_name, run test_module, fail on any failed test.
-
-    With public_all False only the toplevel's signals are visible to the
-    testbench, which makes large builds compile and run much faster.
-    """
+        extra_sources=(), seed=1, testcase=None, plusargs=()):
+    """Build once per build_name, run test_module, fail on any failed test."""
     sources = []
     for f in filelists:
         sources += read_filelist(f)
@@ -69,11 +50,10 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     sources = list(dict.fromkeys(sources))
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
-    runner = _Verilator()
-    runner.public_all = public_all
+    runner = Verilator()
 
     # one build per source state; parallel test processes share it
-    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), SIM_ARGS, public_all)).encode())
+    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), SIM_ARGS)).encode())
     for source in sources + sorted((ROOT / "rtl" / "include").glob("*")):
         digest.update(Path(source).read_bytes())
     stamp = build_dir / "build.stamp"
