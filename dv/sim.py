@@ -9,6 +9,7 @@ from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 BUILD = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve()
+RTL = Path(os.environ.get("LGS_RTL", ROOT / "rtl")).resolve()
 
 SIM_ARGS = [
     "--assert",
@@ -29,14 +30,14 @@ SIM_ARGS = [
 def read_filelist(name):
     """Sources of rtl/<name>.f, with nested -f lists expanded."""
     out = []
-    for line in (ROOT / "rtl" / name).read_text().splitlines():
+    for line in (RTL / name).read_text().splitlines():
         line = line.split("//")[0].strip()
         if not line:
             continue
         if line.startswith("-f "):
             out += read_filelist(Path(line[3:].strip()).name)
         elif not line.startswith("+"):
-            out.append(ROOT / line)
+            out.append(RTL.parent / line)
     return out
 
 
@@ -54,7 +55,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
 
     # one build per source state; parallel test processes share it
     digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), SIM_ARGS)).encode())
-    for source in sources + sorted((ROOT / "rtl" / "include").glob("*")):
+    for source in sources + sorted((RTL / "include").glob("*")):
         digest.update(Path(source).read_bytes())
     stamp = build_dir / "build.stamp"
     with open(build_dir / "build.lock", "w") as lock:
@@ -63,7 +64,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
             stamp.unlink(missing_ok=True)
             runner.build(
                 sources=sources,
-                includes=[ROOT / "rtl" / "include"],
+                includes=[RTL / "include"],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
                 build_args=SIM_ARGS + ["-j", str(min(4, os.cpu_count() or 2))],

@@ -14,7 +14,7 @@ module lgs_ram_1r1w #(
   input  logic [WIDTH-1:0] wdata_i
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH]  /* verilator public_flat_rw */;
   logic [WIDTH-1:0] rdata_q;
 
 `ifdef LGS_MACROS

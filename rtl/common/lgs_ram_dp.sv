@@ -20,7 +20,7 @@ module lgs_ram_dp #(
   output logic [WIDTH-1:0] b_rdata_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] mem_q[DEPTH]  /* verilator public_flat_rw */;
   logic [WIDTH-1:0] a_rdata_q;
   logic [WIDTH-1:0] b_rdata_q;
 

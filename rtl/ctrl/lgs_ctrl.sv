@@ -59,7 +59,7 @@ module lgs_ctrl
     input lgs_rx_drop_evt_t [  NumPorts-1:0] rx_drop_evt_i,
     input lgs_perr_evt_t                     perr_evt_i,
     input lgs_tx_drop_evt_t [  NumPorts-1:0] tx_drop_evt_i,
-    input lgs_ecc_evt_t     [NUM_STAGES-1:0] ecc_evt_i
+    input lgs_ecc_sum_t     [NUM_STAGES-1:0] ecc_sum_i
 );
 
   logic ready_q;
@@ -300,7 +300,7 @@ module lgs_ctrl
       .rx_drop_evt_i(rx_drop_evt_i),
       .perr_evt_i   (perr_evt_i),
       .tx_drop_evt_i(tx_drop_evt_i),
-      .ecc_evt_i    (ecc_evt_i),
+      .ecc_sum_i    (ecc_sum_i),
       .wr_addr_i    (wr_addr),
       .wr_hit_o     (stats_wr_hit),
       .clear_i      (stats_clear),

@@ -12,7 +12,7 @@ module lgs_ctrl_stats
     input lgs_rx_drop_evt_t [  NumPorts-1:0] rx_drop_evt_i,
     input lgs_perr_evt_t                     perr_evt_i,
     input lgs_tx_drop_evt_t [  NumPorts-1:0] tx_drop_evt_i,
-    input lgs_ecc_evt_t     [NUM_STAGES-1:0] ecc_evt_i,
+    input lgs_ecc_sum_t     [NUM_STAGES-1:0] ecc_sum_i,
 
     input  logic [AxilAddrW-1:0] wr_addr_i,
     output logic                 wr_hit_o,
@@ -39,7 +39,7 @@ module lgs_ctrl_stats
   localparam int unsigned IdxDbeLoc = word_offset(RegEccDbeLoc);
   localparam int unsigned NumCnt = IdxDbe + 1;
   localparam int unsigned CntIdxW = $clog2(IdxDbeLoc + 1);
-  localparam int unsigned IncW = $clog2(NUM_STAGES + 1);
+  localparam int unsigned IncW = $clog2(NUM_STAGES * ((1 << EccCountW) - 1) + 1);
   localparam int unsigned CounterW = AxilDataW;
   localparam int unsigned WordAddrW = AxilAddrW - 2;
 
@@ -97,13 +97,8 @@ module lgs_ctrl_stats
       inc_d[IdxPerr+int'(perr_evt_i.perr)] = IncW'(1);
     end
     for (int s = 0; s < NUM_STAGES; s++) begin
-      if (ecc_evt_i[s].valid) begin
-        if (ecc_evt_i[s].dbe) begin
-          inc_d[IdxDbe] = inc_d[IdxDbe] + 1'b1;
-        end else begin
-          inc_d[IdxSbe] = inc_d[IdxSbe] + 1'b1;
-        end
-      end
+      inc_d[IdxSbe] = inc_d[IdxSbe] + IncW'(ecc_sum_i[s].sbe);
+      inc_d[IdxDbe] = inc_d[IdxDbe] + IncW'(ecc_sum_i[s].dbe);
     end
   end
 
@@ -111,11 +106,11 @@ module lgs_ctrl_stats
   always_comb begin
     loc_d = '0;
     for (int s = 0; s < NUM_STAGES; s++) begin
-      if (ecc_evt_i[s].valid && ecc_evt_i[s].dbe) begin
+      if (ecc_sum_i[s].dbe_valid) begin
         loc_d.valid = 1'b1;
         loc_d.stage = 4'(s);
-        loc_d.unit  = ecc_evt_i[s].unit;
-        loc_d.index = ecc_evt_i[s].index;
+        loc_d.unit  = ecc_sum_i[s].dbe_unit;
+        loc_d.index = ecc_sum_i[s].dbe_index;
       end
     end
   end

@@ -27,9 +27,15 @@ package lgs_pkg;
   localparam int unsigned WindowBytes = 256;
   localparam int unsigned ParseBudget = 32;
   localparam int unsigned NumEngines = 8;
+  localparam int unsigned EngineW = $clog2(NumEngines);
   localparam int unsigned ParseTcamEntries = 128;
   localparam int unsigned ParseStateW = 8;
-  localparam int unsigned LaneCredits = 64;
+  // lane credits and header rows cover the admission-to-streamer round trip
+  localparam int unsigned LaneCreditsMax = 128;
+
+  function automatic int unsigned lgs_lane_credits(int unsigned num_stages);
+    return (num_stages > 8) ? 128 : 64;
+  endfunction
 
   // control plane
   localparam int unsigned EpochW = 16;
@@ -148,14 +154,24 @@ package lgs_pkg;
     L4Udp  = 2'd2
   } lgs_l4_kind_e;
 
-  // checksum bookkeeping recorded by the parser; offsets are image bytes
+  // checksum bookkeeping recorded by the parser, one level per ip header;
+  // offsets are image bytes
   typedef struct packed {
     lgs_ip_kind_e ip_kind;
     logic [7:0]   ip_off;
     lgs_l4_kind_e l4_kind;
     logic [7:0]   l4_off;
     logic [15:0]  l4_sum;
-  } lgs_csum_info_t;
+  } lgs_csum_level_t;
+
+  localparam int unsigned CsumLevels = 2;
+  localparam int unsigned CsumOuter = 0;
+  localparam int unsigned CsumInner = 1;
+
+  typedef lgs_csum_level_t [CsumLevels-1:0] lgs_csum_info_t;
+
+  // one's-complement sum of an image region (lgs_csum_region)
+  localparam int unsigned CsumRegionLatency = 2;
 
   typedef enum logic [3:0] {
     CtrlNop       = 4'd0,
@@ -367,6 +383,18 @@ package lgs_pkg;
     lgs_ecc_unit_e unit;
     logic [15:0]   index;
   } lgs_ecc_evt_t;
+
+  // every ecc event of one stage in one cycle, counted, with the location of
+  // the double-bit error of the highest source
+  localparam int unsigned EccCountW = 4;
+
+  typedef struct packed {
+    logic [EccCountW-1:0] sbe;
+    logic [EccCountW-1:0] dbe;
+    logic                 dbe_valid;
+    lgs_ecc_unit_e        dbe_unit;
+    logic [15:0]          dbe_index;
+  } lgs_ecc_sum_t;
 
   // ---------------------------------------------------------------------------
   // command descriptors

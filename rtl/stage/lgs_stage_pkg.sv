@@ -176,9 +176,15 @@ package lgs_stage_pkg;
     logic [ColorW-1:0]    color_in;
   } lgs_cntmtr_req_t;
 
-  // ecc event sources of one stage
-  localparam int unsigned EccSources = 7;
-  localparam int unsigned EccQueueDepth = 2;
+  // ecc event sources of one stage, each at most one event per cycle; the
+  // highest source with a double-bit error gives the location of the cycle
+  localparam int unsigned EccExactPorts = 8;
+  localparam int unsigned EccSrcExact = 0;
+  localparam int unsigned EccSrcAction = EccSrcExact + EccExactPorts;
+  localparam int unsigned EccSrcSalu = EccSrcAction + ActionCopies;
+  localparam int unsigned EccSrcCounter = EccSrcSalu + NumSalu;
+  localparam int unsigned EccSrcMeter = EccSrcCounter + 1;
+  localparam int unsigned EccSources = EccSrcMeter + 1;
 
   // container access
   function automatic logic [31:0] lgs_cnt_read(lgs_phv_t phv, lgs_cnt_id_t id);

@@ -81,7 +81,7 @@ module lgs_top
   logic [NUM_STAGES-1:0] tbl_req_ready;
   lgs_tbl_req_t          tbl_req;
   lgs_tbl_rsp_t [NUM_STAGES-1:0] tbl_rsp;
-  lgs_ecc_evt_t [NUM_STAGES-1:0] ecc_evt;
+  lgs_ecc_sum_t [NUM_STAGES-1:0] ecc_sum;
   lgs_rx_drop_evt_t [NumPorts-1:0] rx_drop_evt;
   lgs_tx_drop_evt_t [NumPorts-1:0] tx_drop_evt;
   lgs_perr_evt_t         perr_evt;
@@ -140,7 +140,9 @@ module lgs_top
   end
 
   // parser
-  lgs_parse u_parse (
+  lgs_parse #(
+    .NUM_STAGES(NUM_STAGES)
+  ) u_parse (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .enable_i       (ready),
@@ -171,13 +173,13 @@ module lgs_top
   // match-action stages
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
     lgs_stage #(
-      .STAGE       (s),
       .EXACT_DEPTH (EXACT_DEPTH),
       .TCAM_ENTRIES(TCAM_ENTRIES),
       .SALU_DEPTH  (SALU_DEPTH)
     ) u_stage (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .stage_i        (StageW'(s)),
       .slot_i         (stage_slot[s]),
       .slot_o         (stage_slot[s+1]),
       .cfg_i          (cfg),
@@ -187,13 +189,15 @@ module lgs_top
       .tbl_req_i      (tbl_req),
       .tbl_req_ready_o(tbl_req_ready[s]),
       .tbl_rsp_o      (tbl_rsp[s]),
-      .ecc_evt_o      (ecc_evt[s]),
+      .ecc_sum_o      (ecc_sum[s]),
       .init_done_o    (stage_init_done[s])
     );
   end
 
   // deparser and egress
-  lgs_deparse u_deparse (
+  lgs_deparse #(
+    .NUM_STAGES(NUM_STAGES)
+  ) u_deparse (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .slot_i         (stage_slot[NUM_STAGES]),
@@ -270,7 +274,7 @@ module lgs_top
     .rx_drop_evt_i   (rx_drop_evt),
     .perr_evt_i      (perr_evt),
     .tx_drop_evt_i   (tx_drop_evt),
-    .ecc_evt_i       (ecc_evt)
+    .ecc_sum_i       (ecc_sum)
   );
 
   `LGS_ASSERT(NoRxAcceptInReset_A, !ready |-> rx_tready_o == '0, clk_i, !rst_n)
