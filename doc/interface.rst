@@ -719,6 +719,29 @@ A counter clear by a register write and an event in the same cycle leave the
 counter at one. A write of one to an ``IRQ_STATUS`` or ``STATUS.CMD_OVF`` bit
 and its event in the same cycle leave the bit set.
 
+Simulation backdoor
+-------------------
+
+The simulation models of the RAM wrappers keep their words in an array
+``mem_q`` that a testbench can read and write, which is used to plant ECC
+errors. The table gives the arrays of the ECC-protected tables of stage ``s``,
+relative to ``lgs_top``. In the macro build the arrays do not exist.
+
+====================  ==================================================================  ==============
+Table                 Array                                                               Word address
+====================  ==================================================================  ==============
+Exact way ``w``       ``g_stage[s].u_stage.u_exact.g_way[w].u_ram.g_flop.mem_q``          slot
+Action copy ``c``     ``g_stage[s].u_stage.u_action.u_mem.g_copy[c].u_ram.g_flop.mem_q``  action index
+Stateful array ``a``  ``g_stage[s].u_stage.g_salu[a].u_salu.u_ram.g_flop.mem_q``          register index
+Counters              ``g_stage[s].u_stage.u_cntmtr.u_cnt.u_ram.g_flop.mem_q``            counter index
+Meters                ``g_stage[s].u_stage.u_cntmtr.u_mtr.u_ram.g_flop.mem_q``            meter index
+====================  ==================================================================  ==============
+
+Action copy 0 is the shadow, copies 1 and 2 are banks 0 and 1. Flipping one
+bit of a stored word plants a correctable error. Flipping bits 0 and 1 of a
+stored word plants an uncorrectable one, because bits 0 and 1 always belong to
+the same SECDED codeword.
+
 Configuration entry formats
 ---------------------------
 
