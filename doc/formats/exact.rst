@@ -3,18 +3,20 @@ Exact match table
 
 Every stage holds one exact match table (``lgs_exact``). It is a four-way cuckoo
 hash table of ``DEPTH`` entries per way (256 to 4,096, default 1,024) with an
-eight-entry stash. Each way is a dual-port RAM. Port A serves one lookup per
-cycle and never stalls. Port B belongs to the insertion engine, which also runs
-the post-reset sweep and the scrub steps, so every write to the table comes from
-one sequencer. A valid bit per slot is mirrored in flops, and the engine checks
+eight-entry stash. Each way is a dual-port RAM. Port A serves one lookup or
+one scrub read per cycle and never stalls. Port B belongs to the insertion
+engine, which also runs the post-reset sweep and writes back the entries that
+scrub reads have corrected, so every write to the table is ordered by one
+sequencer. A valid bit per slot is mirrored in flops, and the engine checks
 occupancy there without reading the RAM. The stash is kept in flops and carries
 no ECC.
 
 A key can be placed in four slots, one per way. Inserts and deletes come from
 the control plane over the table channel. An insert that finds its four slots
 occupied moves installed keys to one of their other slots, at most 8 moves,
-before it falls back to the stash. Moves are written so that a lookup never
-misses an installed key.
+before it falls back to the stash. Keys in the stash are moved back into the
+ways between commands once deletes have made room. Moves are written so that a
+lookup never misses an installed key.
 
 Entry
 -----
@@ -152,13 +154,18 @@ after level 8, or earlier when no key read has a slot off the path.
 The choice of link among the candidates of a level is implementation-defined.
 
 Every entry that the search reads is a possible victim. An uncorrectable error
-in any of them ends the insert with ``StEccError`` before anything is written.
-A single-bit error in a moved entry is corrected when the entry is written to
-its new slot.
+in any of them ends the insert with ``StEccError`` before anything is written,
+even when a path that avoids the damaged entry exists, and the key is not
+placed in the stash. The table, the stash and the valid mirror are unchanged,
+and the read that found the error gives an ECC event. A single-bit error in a
+moved entry is corrected when the entry is written to its new slot. A moved
+key is written from the copy that the search decoded, so an error that strikes
+its old slot after the search has read it is overwritten by the next write of
+the path and the key is not lost.
 
 When the search finds no path, the key is written into a free stash entry and
 the answer is ``StOk`` with 0 moves. When the stash is full as well, the
-answer is ``StFull``. Stash entries stay in the stash until they are deleted.
+answer is ``StFull``.
 
 A found path is written from its empty end: ``pn`` first, then ``p(n-1)``, and
 ``p0`` with the new key last, one write per cycle. After each write the moved
@@ -166,6 +173,24 @@ key is held in both its old and its new slot, and the following write replaces
 the old copy with the next key of the path. Every installed key is therefore
 present in at least one slot in every cycle, and a lookup never misses an
 installed key while it is being moved.
+
+Stash drain
+~~~~~~~~~~~
+
+A delete that clears a way slot marks every key then held in the stash for one
+more search. While no request is presented, the engine takes the marked keys
+one at a time, lowest stash entry first, and searches a place for each exactly
+as for an insert, with at most 8 moves. When a place is found, the path is
+written as for an insert, the stash key last, and the stash entry is cleared in
+the following cycle. The key is then held in its way and in the stash for one
+cycle, so a lookup finds it throughout. When no place is found, or a read finds
+an uncorrectable error, the key stays in the stash, nothing is written and the
+mark is removed.
+
+A drain has no response and does not change the set of installed keys. A
+request presented during a drain search ends the search at once, and the key
+keeps its mark for a later attempt. A drain whose writes have begun finishes
+them first, which takes at most 9 cycles.
 
 Delete
 ~~~~~~
@@ -203,9 +228,12 @@ insert into the stash, or ``StFull``            at most 43
 ``StEccError`` in a victim                      at most 41
 ==============================================  ==========
 
-A scrub step in progress can hold off acceptance for at most 7 cycles, so
-every insert is answered within 64 cycles of the first cycle in which it is
-presented.
+A drain can hold off acceptance for at most 9 cycles, so every insert is
+answered within 61 cycles of the first cycle in which it is presented. Each
+cycle in which a scrub write-back holds the engine (see below) adds one cycle
+to the command in progress. Such a hold needs scrub requests in consecutive
+cycles, so the bound of 61 cycles is unconditional when scrub requests are at
+least two cycles apart.
 
 Reset and sweep
 ---------------
@@ -221,14 +249,36 @@ Scrub and ECC events
 --------------------
 
 A scrub request (``scrub_valid_i`` for one cycle) names slot index
-``scrub_index_i`` modulo ``DEPTH``. The engine reads that slot in all four
-ways, writes back the corrected entry of every way with a single-bit error and
-reports every way with an error on ``ecc_evt_o``. Scrub steps and table
-operations are executed one after the other, so a write-back never meets a
-move. One scrub request waits while the engine is busy. A further request that
-arrives while one is waiting is dropped.
+``scrub_index_i`` modulo ``DEPTH``. It takes the cycle of a lookup, so
+``lkp_valid_i`` and ``scrub_valid_i`` are never high together. The slot is read
+in all four ways through port A in the cycle of the request and decoded like a
+lookup. A scrub step therefore needs no engine time and is never delayed or
+dropped, at any rate up to one request per cycle.
 
-``ecc_evt_o`` pulses for one cycle per event with ``unit`` = ``EccExact``.
+Every way with a single-bit error is written back with its corrected entry
+through port B. A write-back that meets an engine access of the same way waits
+in a register of one entry per way. The engine never uses port B of one way in
+two consecutive cycles, so a waiting write-back is written in the next cycle.
+When another write-back of that way arrives in that cycle, the waiting one is
+written and the engine repeats its step one cycle later. No write-back is lost.
+A write-back is dropped only when the engine writes the same slot between the
+scrub read and the write-back, because that write has already replaced the
+damaged word with a new code word. A write-back therefore never undoes a move,
+an insert or a delete. An uncorrectable entry is reported and left unchanged.
+
+``ecc_evt_o`` holds one event per RAM port and way. Every read of a word with an
+error gives one event, in the port of that read, with ``unit`` = ``EccExact``.
+A lookup that reads three damaged entries gives three events, and a damaged
+entry that is read by a lookup and by the engine in the same cycle gives an
+event on each port. Events are never merged or dropped.
+
+======  ======================================================  ===============
+Port    Reads                                                   Event cycle
+======  ======================================================  ===============
+0 to 3  port A of way 0 to 3, by lookups and scrub steps        read cycle + 4
+4 to 7  port B of way 0 to 3, by the engine (candidates, the
+        keys read by a search, drains)                          read cycle + 3
+======  ======================================================  ===============
 
 ==================  =======================================================
 Field               Value
@@ -238,17 +288,6 @@ Field               Value
 ``index`` [13:12]   way
 ``index`` [15:14]   zero
 ==================  =======================================================
-
-The sources of events are:
-
-* a lookup that reads one or more entries with errors gives one event for the
-  first of them in way order, an uncorrectable one taking priority
-* a scrub step gives one event per way with an error, in way order
-* an insert or delete that ends with ``StEccError`` gives one event for the
-  entry that caused it
-
-Engine events are sent first. A lookup event that falls in the same cycle as
-an engine event is dropped.
 
 Model rules
 -----------
@@ -291,9 +330,11 @@ Port                  Dir  Type               Description
 ``tbl_rsp_o``         out  ``lgs_tbl_rsp_t``  response pulse, status, moves
 ``scrub_valid_i``     in   1                  scrub step request
 ``scrub_index_i``     in   16                 scrub slot index
-``ecc_evt_o``         out  ``lgs_ecc_evt_t``  ECC event pulse
+``ecc_evt_o``         out  ``lgs_ecc_evt_t``  ECC event pulses, one per RAM port
+                           [8]                and way
 ``init_done_o``       out  1                  sweep finished
+``stage_i``           in   4                  stage number, tied at the top
 ====================  ===  =================  ==================================
 
-The parameters are ``STAGE`` (the stage number) and ``DEPTH`` (entries per
-way, a power of two from 256 to 4,096).
+The only parameter is ``DEPTH`` (entries per way, a power of two from 256 to
+4,096).

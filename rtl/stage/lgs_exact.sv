@@ -3,12 +3,14 @@
 module lgs_exact
   import lgs_pkg::*;
   import lgs_exact_pkg::*;
+  import lgs_stage_pkg::EccExactPorts;
 #(
-    parameter int unsigned STAGE = 0,
     parameter int unsigned DEPTH = ExactDepthDefault
 ) (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic [StageW-1:0] stage_i,
 
     input logic                 lkp_valid_i,
     input logic [ExactKeyW-1:0] lkp_key_i,
@@ -30,10 +32,13 @@ module lgs_exact
     output lgs_tbl_rsp_t tbl_rsp_o,
 
     input logic        scrub_valid_i,
+    // the scrub index wraps at the depth, so its upper bits are not used
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [15:0] scrub_index_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
-    output lgs_ecc_evt_t ecc_evt_o,
-    output logic         init_done_o
+    output lgs_ecc_evt_t [EccExactPorts-1:0] ecc_evt_o,
+    output logic                             init_done_o
 );
 
   localparam int unsigned IdxW = $clog2(DEPTH);
@@ -49,10 +54,19 @@ module lgs_exact
   logic [NumWays-1:0][EntryCodeW-1:0] b_wdata;
   logic [NumWays-1:0][EntryCodeW-1:0] b_rdata;
 
+  logic [NumWays-1:0] eng_req;
+  logic [NumWays-1:0] eng_we;
+  logic [NumWays-1:0][IdxW-1:0] eng_addr;
+  lgs_exact_entry_t [NumWays-1:0] eng_entry;
+  logic stall;
+
+  logic scrub_valid;
+  logic [NumWays-1:0] corr_valid;
+  lgs_exact_entry_t [NumWays-1:0] corr_entry;
+
   lgs_exact_entry_t [StashEntries-1:0] stash;
-  lgs_exact_err_t lkp_err;
-  lgs_exact_err_t eng_err;
-  lgs_ecc_evt_t ecc_evt_q;
+  lgs_exact_err_t [NumWays-1:0] lkp_err;
+  lgs_exact_err_t [NumWays-1:0] eng_err;
 
   // way rams
   for (genvar w = 0; w < NumWays; w++) begin : g_way
@@ -72,25 +86,32 @@ module lgs_exact
     );
   end
 
+  // scrub steps read through port a, in the cycle a lookup would have used
+  assign scrub_valid = scrub_valid_i && init_done_o;
+
   lgs_exact_lookup #(
       .DEPTH(DEPTH)
   ) u_lookup (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lkp_valid_i (lkp_valid_i),
-      .lkp_key_i   (lkp_key_i),
-      .lkp_crc_a_i (lkp_crc_a_i),
-      .lkp_crc_b_i (lkp_crc_b_i),
-      .a_re_o      (a_re),
-      .a_addr_o    (a_addr),
-      .a_rdata_i   (a_rdata),
-      .stash_i     (stash),
-      .res_valid_o (res_valid_o),
-      .res_hit_o   (res_hit_o),
-      .res_dbe_o   (res_dbe_o),
-      .res_action_o(res_action_o),
-      .res_data_o  (res_data_o),
-      .err_o       (lkp_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lkp_valid_i  (lkp_valid_i),
+      .lkp_key_i    (lkp_key_i),
+      .lkp_crc_a_i  (lkp_crc_a_i),
+      .lkp_crc_b_i  (lkp_crc_b_i),
+      .scrub_valid_i(scrub_valid),
+      .scrub_slot_i (scrub_index_i[IdxW-1:0]),
+      .a_re_o       (a_re),
+      .a_addr_o     (a_addr),
+      .a_rdata_i    (a_rdata),
+      .stash_i      (stash),
+      .res_valid_o  (res_valid_o),
+      .res_hit_o    (res_hit_o),
+      .res_dbe_o    (res_dbe_o),
+      .res_action_o (res_action_o),
+      .res_data_o   (res_data_o),
+      .err_o        (lkp_err),
+      .corr_valid_o (corr_valid),
+      .corr_entry_o (corr_entry)
   );
 
   lgs_exact_engine #(
@@ -102,13 +123,12 @@ module lgs_exact
       .tbl_req_i      (tbl_req_i),
       .tbl_req_ready_o(tbl_req_ready_o),
       .tbl_rsp_o      (tbl_rsp_o),
-      .scrub_valid_i  (scrub_valid_i),
-      .scrub_index_i  (scrub_index_i),
-      .b_req_o        (b_req),
-      .b_we_o         (b_we),
-      .b_addr_o       (b_addr),
-      .b_wdata_o      (b_wdata),
+      .b_req_o        (eng_req),
+      .b_we_o         (eng_we),
+      .b_addr_o       (eng_addr),
+      .b_entry_o      (eng_entry),
       .b_rdata_i      (b_rdata),
+      .stall_i        (stall),
       .stash_o        (stash),
       .seed_a_o       (seed_a_o),
       .seed_b_o       (seed_b_o),
@@ -116,18 +136,37 @@ module lgs_exact
       .init_done_o    (init_done_o)
   );
 
-  // ecc events, engine first
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_evt_q <= '0;
-    end else if (eng_err.valid) begin
-      ecc_evt_q <= lgs_exact_evt(eng_err);
-    end else begin
-      ecc_evt_q <= lgs_exact_evt(lkp_err);
-    end
-  end
+  // scrub corrections and engine accesses on port b
+  lgs_exact_fix #(
+      .DEPTH(DEPTH)
+  ) u_fix (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_o),
+      .scrub_valid_i(scrub_valid),
+      .scrub_slot_i (scrub_index_i[IdxW-1:0]),
+      .corr_valid_i (corr_valid),
+      .corr_entry_i (corr_entry),
+      .eng_req_i    (eng_req),
+      .eng_we_i     (eng_we),
+      .eng_addr_i   (eng_addr),
+      .eng_entry_i  (eng_entry),
+      .stall_o      (stall),
+      .b_req_o      (b_req),
+      .b_we_o       (b_we),
+      .b_addr_o     (b_addr),
+      .b_wdata_o    (b_wdata)
+  );
 
-  assign ecc_evt_o = ecc_evt_q;
+  // ecc events, port a reads by way, then port b reads by way
+  logic [EccExactPorts-1:0] evt_valid;
+
+  for (genvar w = 0; w < NumWays; w++) begin : g_evt
+    assign ecc_evt_o[w]         = lgs_exact_evt(lkp_err[w]);
+    assign ecc_evt_o[NumWays+w] = lgs_exact_evt(eng_err[w]);
+    assign evt_valid[w]         = ecc_evt_o[w].valid;
+    assign evt_valid[NumWays+w] = ecc_evt_o[NumWays+w].valid;
+  end
 
 `ifndef SYNTHESIS
   logic waiting_q;
@@ -149,11 +188,12 @@ module lgs_exact
 `endif
 
   `LGS_ASSERT_INIT(ExactDepth_A, DEPTH >= 256 && DEPTH <= 4096 && (DEPTH & (DEPTH - 1)) == 0)
-  `LGS_ASSERT_INIT(ExactStage_A, STAGE < MaxStages)
   `LGS_ASSERT(InsertBound_A, waiting_q |-> wait_q <= WaitW'(InsertBound), clk_i, !rst_ni)
   `LGS_ASSERT(ReqHeld_A, tbl_req_valid_i && !tbl_req_ready_o |=> tbl_req_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT(ReqStable_A, tbl_req_valid_i && !tbl_req_ready_o |=> $stable(tbl_req_i), clk_i,
               !rst_ni)
-  `LGS_ASSERT(EccKnown_A, !$isunknown(ecc_evt_o.valid), clk_i, !rst_ni)
+  `LGS_ASSERT(ExactStage_A, stage_i < StageW'(MaxStages), clk_i, !rst_ni)
+  `LGS_ASSERT_INIT(ExactEccPorts_A, EccExactPorts == 2 * NumWays)
+  `LGS_ASSERT_KNOWN(EccKnown_A, evt_valid, clk_i, !rst_ni)
 
 endmodule

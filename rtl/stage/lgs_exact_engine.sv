@@ -15,22 +15,17 @@ module lgs_exact_engine
     output logic         tbl_req_ready_o,
     output lgs_tbl_rsp_t tbl_rsp_o,
 
-    input logic        scrub_valid_i,
-    // the scrub index wraps at the depth, so its upper bits are not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [15:0] scrub_index_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    output logic [NumWays-1:0]                 b_req_o,
-    output logic [NumWays-1:0]                 b_we_o,
-    output logic [NumWays-1:0][      IdxW-1:0] b_addr_o,
-    output logic [NumWays-1:0][EntryCodeW-1:0] b_wdata_o,
-    input  logic [NumWays-1:0][EntryCodeW-1:0] b_rdata_i,
+    output logic             [NumWays-1:0]                 b_req_o,
+    output logic             [NumWays-1:0]                 b_we_o,
+    output logic             [NumWays-1:0][      IdxW-1:0] b_addr_o,
+    output lgs_exact_entry_t [NumWays-1:0]                 b_entry_o,
+    input  logic             [NumWays-1:0][EntryCodeW-1:0] b_rdata_i,
+    input  logic                                           stall_i,
 
     output lgs_exact_entry_t [StashEntries-1:0] stash_o,
     output logic             [            31:0] seed_a_o,
     output logic             [            31:0] seed_b_o,
-    output lgs_exact_err_t                      err_o,
+    output lgs_exact_err_t   [     NumWays-1:0] err_o,
     output logic                                init_done_o
 );
 
@@ -47,15 +42,12 @@ module lgs_exact_engine
     EngHashOpt,
     EngMirror,
     EngChoose,
-    EngWrite,
-    EngScrubFix,
-    EngScrubReport
+    EngWrite
   } eng_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     FlowCand,
-    FlowWalk,
-    FlowScrub
+    FlowWalk
   } eng_flow_e;
 
   typedef logic [NumWays-1:0][IdxW-1:0] slots_t;
@@ -78,9 +70,15 @@ module lgs_exact_engine
   logic [TermW-1:0] term_b;
   logic seed_write;
 
-  logic scrub_pend_q;
-  logic [IdxW-1:0] scrub_slot_q;
-  logic scrub_take;
+  logic drain_q;
+  logic [StashEntries-1:0] drain_try_q;
+  logic [StashEntries-1:0] drain_ready;
+  logic [StashIdxW-1:0] drain_idx;
+  logic drain_start;
+  logic drain_done;
+  logic drain_abort;
+  logic drain_clear_q;
+  logic way_freed;
 
   logic [NumWays-1:0][DEPTH-1:0] mirror_q;
   logic mirror_we;
@@ -108,10 +106,10 @@ module lgs_exact_engine
   logic [NumWays-1:0] dec_sbe;
   logic [NumWays-1:0] dec_dbe;
   lgs_exact_entry_t [NumWays-1:0] entry_q;
-  logic [NumWays-1:0] sbe_q;
   logic [NumWays-1:0] dbe_q;
-  logic [NumWays-1:0] report_q;
-  logic [NumWays-1:0] report_d;
+  logic [NumWays-1:0] issue;
+  logic [NumWays-1:0] issue_q;
+  logic [NumWays-1:0] decode_q;
 
   lgs_exact_fields_t [NumWays-1:0] fields;
   logic [NumWays-1:0][ExactKeyW-1:0] hash_key;
@@ -121,9 +119,6 @@ module lgs_exact_engine
   logic [NumWays-1:0] opt_bad;
   logic [WayW-1:0] hit_way;
   logic [WayW-1:0] empty_way;
-  logic [WayW-1:0] bad_way;
-  logic [WayW-1:0] opt_bad_way;
-  logic [WayW-1:0] report_way;
 
   logic first;
   logic [WayW-1:0] first_way;
@@ -141,9 +136,7 @@ module lgs_exact_engine
   logic [MovesW-1:0] step_q;
   logic [MovesW-1:0] step_d;
 
-  lgs_exact_entry_t [NumWays-1:0] wr_entry;
-  lgs_exact_err_t err_d;
-  lgs_exact_err_t err_q;
+  lgs_exact_err_t [NumWays-1:0] err_q;
 
   function automatic logic [WayW-1:0] lowest(logic [NumWays-1:0] mask);
     logic [WayW-1:0] way;
@@ -155,7 +148,6 @@ module lgs_exact_engine
   endfunction
 
   assign accept = state_q == EngIdle && tbl_req_valid_i;
-  assign scrub_take = state_q == EngIdle && !tbl_req_valid_i && scrub_pend_q;
 
   assign new_entry.valid  = 1'b1;
   assign new_entry.key    = req_q.key;
@@ -201,13 +193,33 @@ module lgs_exact_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == EngData) begin
+    if (issue_q != '0) begin
       raw_q <= b_rdata_i;
     end
     if (state_q == EngDecode) begin
       entry_q <= dec_entry;
-      sbe_q   <= dec_sbe;
       dbe_q   <= dec_dbe;
+    end
+  end
+
+  // every port b read is checked and reported, also when a drain step is
+  // abandoned before its decode
+  assign issue = b_req_o & ~b_we_o & {NumWays{!stall_i}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q  <= '0;
+      decode_q <= '0;
+      err_q    <= '0;
+    end else begin
+      issue_q  <= issue;
+      decode_q <= issue_q;
+      for (int w = 0; w < NumWays; w++) begin
+        err_q[w].valid <= decode_q[w] && (dec_sbe[w] || dec_dbe[w]);
+        err_q[w].dbe   <= dec_dbe[w];
+        err_q[w].way   <= WayW'(w);
+        err_q[w].slot  <= MaxSlotW'(read_slot_q[w]);
+      end
     end
   end
 
@@ -218,11 +230,8 @@ module lgs_exact_engine
       cand_bad[w] = cand_full_q[w] && dbe_q[w];
       opt_bad[w]  = opt_valid[w] && dbe_q[w];
     end
-    hit_way     = lowest(key_hit);
-    empty_way   = lowest(~cand_full_q);
-    bad_way     = lowest(cand_bad);
-    opt_bad_way = lowest(opt_bad);
-    report_way  = lowest(report_q);
+    hit_way   = lowest(key_hit);
+    empty_way = lowest(~cand_full_q);
   end
 
   lgs_exact_stash u_stash (
@@ -234,7 +243,7 @@ module lgs_exact_engine
       .free_o     (stash_free),
       .set_i      (stash_set),
       .entry_i    (new_entry),
-      .clear_i    (stash_clear),
+      .clear_i    (stash_clear || drain_clear_q),
       .clear_idx_i(stash_hit_idx_q),
       .stash_o    (stash_o)
   );
@@ -254,15 +263,25 @@ module lgs_exact_engine
     end
   end
 
+  // stash drain candidates, lowest entry first
+  always_comb begin
+    drain_ready = '0;
+    drain_idx   = '0;
+    for (int s = StashEntries - 1; s >= 0; s--) begin
+      drain_ready[s] = drain_try_q[s] && stash_o[s].valid;
+      if (drain_ready[s]) drain_idx = StashIdxW'(s);
+    end
+  end
+
+  assign drain_start = state_q == EngIdle && !tbl_req_valid_i && drain_ready != '0;
+
   // sequencer
   always_comb begin
     state_d     = state_q;
     flow_d      = flow_q;
     step_d      = step_q;
     read_slot_d = read_slot_q;
-    report_d    = report_q;
     rsp_d       = '0;
-    err_d       = '0;
     first       = 1'b0;
     first_way   = '0;
     start       = 1'b0;
@@ -270,174 +289,164 @@ module lgs_exact_engine
     stash_clear = 1'b0;
     count_inc   = 1'b0;
     count_dec   = 1'b0;
+    drain_done  = 1'b0;
+    way_freed   = 1'b0;
 
-    unique case (state_q)
-      EngSweep: begin
-        if (sweep_q == IdxW'(DEPTH - 1)) state_d = EngIdle;
-      end
+    // a stalled step is repeated in the next cycle
+    if (!stall_i) begin
+      unique case (state_q)
+        EngSweep: begin
+          if (sweep_q == IdxW'(DEPTH - 1)) state_d = EngIdle;
+        end
 
-      EngIdle: begin
-        if (accept) begin
-          unique case (tbl_req_i.op)
-            TblInsert, TblDelete: state_d = EngHash;
-            TblSeed: begin
-              rsp_d.valid  = 1'b1;
-              rsp_d.status = (count_q == '0) ? StOk : StLocked;
-            end
-            default: begin
-              rsp_d.valid  = 1'b1;
-              rsp_d.status = StBadOpcode;
-            end
-          endcase
-        end else if (scrub_take) begin
-          read_slot_d = {NumWays{scrub_slot_q}};
-          flow_d      = FlowScrub;
+        EngIdle: begin
+          if (accept) begin
+            unique case (tbl_req_i.op)
+              TblInsert, TblDelete: state_d = EngHash;
+              TblSeed: begin
+                rsp_d.valid  = 1'b1;
+                rsp_d.status = (count_q == '0) ? StOk : StLocked;
+              end
+              default: begin
+                rsp_d.valid  = 1'b1;
+                rsp_d.status = StBadOpcode;
+              end
+            endcase
+          end else if (drain_start) begin
+            state_d = EngHash;
+          end
+        end
+
+        EngHash: begin
+          state_d = EngRead;
+        end
+
+        EngRead: begin
+          read_slot_d = cand_slot_q;
+          flow_d      = FlowCand;
           state_d     = EngData;
         end
-      end
 
-      EngHash: begin
-        state_d = EngRead;
-      end
+        EngData: begin
+          state_d = EngDecode;
+        end
 
-      EngRead: begin
-        read_slot_d = cand_slot_q;
-        flow_d      = FlowCand;
-        state_d     = EngData;
-      end
+        EngDecode: begin
+          state_d = (flow_q == FlowCand) ? EngCheck : EngHashOpt;
+        end
 
-      EngData: begin
-        state_d = EngDecode;
-      end
-
-      EngDecode: begin
-        unique case (flow_q)
-          FlowCand: state_d = EngCheck;
-          FlowWalk: state_d = EngHashOpt;
-          default:  state_d = EngScrubFix;
-        endcase
-      end
-
-      EngCheck: begin
-        rsp_d.status = StOk;
-        if (req_q.op == TblDelete) begin
-          if (stash_hit_q) begin
-            stash_clear = 1'b1;
-            count_dec   = 1'b1;
-            rsp_d.valid = 1'b1;
-            state_d     = EngIdle;
-          end else if (|key_hit) begin
+        EngCheck: begin
+          rsp_d.status = StOk;
+          if (drain_q) begin
+            if (|cand_bad) begin
+              drain_done = 1'b1;
+              state_d    = EngIdle;
+            end else if (!(&cand_full_q)) begin
+              first     = 1'b1;
+              first_way = empty_way;
+              step_d    = '0;
+              state_d   = EngWrite;
+            end else begin
+              start   = 1'b1;
+              state_d = EngMirror;
+            end
+          end else if (req_q.op == TblDelete) begin
+            if (stash_hit_q) begin
+              stash_clear = 1'b1;
+              count_dec   = 1'b1;
+              rsp_d.valid = 1'b1;
+              state_d     = EngIdle;
+            end else if (|key_hit) begin
+              first     = 1'b1;
+              first_way = hit_way;
+              step_d    = '0;
+              state_d   = EngWrite;
+            end else begin
+              rsp_d.valid  = 1'b1;
+              rsp_d.status = (|cand_bad) ? StEccError : StMissing;
+              state_d      = EngIdle;
+            end
+          end else if (stash_hit_q || |key_hit) begin
+            rsp_d.valid  = 1'b1;
+            rsp_d.status = StDup;
+            state_d      = EngIdle;
+          end else if (|cand_bad) begin
+            rsp_d.valid  = 1'b1;
+            rsp_d.status = StEccError;
+            state_d      = EngIdle;
+          end else if (!(&cand_full_q)) begin
             first     = 1'b1;
-            first_way = hit_way;
+            first_way = empty_way;
             step_d    = '0;
             state_d   = EngWrite;
-          end else if (|cand_bad) begin
-            rsp_d.valid = 1'b1;
-            rsp_d.status = StEccError;
-            err_d = '{
-                valid: 1'b1,
-                dbe: 1'b1,
-                way: bad_way,
-                slot: MaxSlotW'(cand_slot_q[bad_way])
-            };
-            state_d = EngIdle;
           end else begin
-            rsp_d.valid  = 1'b1;
-            rsp_d.status = StMissing;
-            state_d      = EngIdle;
+            start   = 1'b1;
+            state_d = EngMirror;
           end
-        end else if (stash_hit_q || |key_hit) begin
-          rsp_d.valid  = 1'b1;
-          rsp_d.status = StDup;
-          state_d      = EngIdle;
-        end else if (|cand_bad) begin
-          rsp_d.valid = 1'b1;
-          rsp_d.status = StEccError;
-          err_d = '{
-              valid: 1'b1,
-              dbe: 1'b1,
-              way: bad_way,
-              slot: MaxSlotW'(cand_slot_q[bad_way])
-          };
-          state_d = EngIdle;
-        end else if (!(&cand_full_q)) begin
-          first     = 1'b1;
-          first_way = empty_way;
-          step_d    = '0;
-          state_d   = EngWrite;
-        end else begin
-          start   = 1'b1;
-          state_d = EngMirror;
         end
-      end
 
-      EngHashOpt: begin
-        if (|opt_bad) begin
-          rsp_d.valid = 1'b1;
-          rsp_d.status = StEccError;
-          err_d = '{
-              valid: 1'b1,
-              dbe: 1'b1,
-              way: opt_bad_way,
-              slot: MaxSlotW'(read_slot_q[opt_bad_way])
-          };
-          state_d = EngIdle;
-        end else begin
-          state_d = EngMirror;
+        EngHashOpt: begin
+          if (|opt_bad) begin
+            rsp_d.valid  = !drain_q;
+            rsp_d.status = StEccError;
+            drain_done   = drain_q;
+            state_d      = EngIdle;
+          end else begin
+            state_d = EngMirror;
+          end
         end
-      end
 
-      EngMirror: begin
-        state_d = EngChoose;
-      end
-
-      EngChoose: begin
-        if (found) begin
-          step_d  = level;
-          state_d = EngWrite;
-        end else if (dead) begin
-          rsp_d.valid  = 1'b1;
-          rsp_d.status = stash_free ? StOk : StFull;
-          stash_set    = stash_free;
-          count_inc    = stash_free;
-          state_d      = EngIdle;
-        end else begin
-          read_slot_d = next_slot;
-          flow_d      = FlowWalk;
-          state_d     = EngData;
+        EngMirror: begin
+          state_d = EngChoose;
         end
-      end
 
-      EngWrite: begin
-        step_d = step_q - 1'b1;
-        if (step_q == '0) begin
-          rsp_d.valid  = 1'b1;
-          rsp_d.status = StOk;
-          rsp_d.moves  = (req_q.op == TblInsert) ? moves : '0;
-          count_inc    = req_q.op == TblInsert;
-          count_dec    = req_q.op == TblDelete;
-          state_d      = EngIdle;
+        EngChoose: begin
+          if (found) begin
+            step_d  = level;
+            state_d = EngWrite;
+          end else if (dead) begin
+            rsp_d.valid  = !drain_q;
+            rsp_d.status = stash_free ? StOk : StFull;
+            stash_set    = stash_free && !drain_q;
+            count_inc    = stash_free && !drain_q;
+            drain_done   = drain_q;
+            state_d      = EngIdle;
+          end else begin
+            read_slot_d = next_slot;
+            flow_d      = FlowWalk;
+            state_d     = EngData;
+          end
         end
-      end
 
-      EngScrubFix: begin
-        report_d = sbe_q | dbe_q;
-        state_d  = (sbe_q | dbe_q) != '0 ? EngScrubReport : EngIdle;
-      end
+        EngWrite: begin
+          step_d = step_q - 1'b1;
+          if (step_q == '0) begin
+            state_d = EngIdle;
+            if (drain_q) begin
+              drain_done = 1'b1;
+            end else begin
+              rsp_d.valid  = 1'b1;
+              rsp_d.status = StOk;
+              rsp_d.moves  = (req_q.op == TblInsert) ? moves : '0;
+              count_inc    = req_q.op == TblInsert;
+              count_dec    = req_q.op == TblDelete;
+              way_freed    = req_q.op == TblDelete;
+            end
+          end
+        end
 
-      EngScrubReport: begin
-        err_d = '{
-            valid: 1'b1,
-            dbe: dbe_q[report_way],
-            way: report_way,
-            slot: MaxSlotW'(read_slot_q[report_way])
-        };
-        report_d[report_way] = 1'b0;
-        if ((report_q & ~(NumWays'(1) << report_way)) == '0) state_d = EngIdle;
-      end
+        default: state_d = EngIdle;
+      endcase
+    end
 
-      default: state_d = EngIdle;
-    endcase
+    // a drain gives way to a request until its first write
+    drain_abort = drain_q && tbl_req_valid_i && state_q != EngIdle && state_q != EngWrite;
+    if (drain_abort) begin
+      state_d    = EngIdle;
+      first      = 1'b0;
+      start      = 1'b0;
+      drain_done = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -447,16 +456,12 @@ module lgs_exact_engine
       sweep_q     <= '0;
       init_done_q <= 1'b0;
       step_q      <= '0;
-      report_q    <= '0;
       rsp_q       <= '0;
-      err_q       <= '0;
     end else begin
-      state_q  <= state_d;
-      flow_q   <= flow_d;
-      step_q   <= step_d;
-      report_q <= report_d;
-      rsp_q    <= rsp_d;
-      err_q    <= err_d;
+      state_q <= state_d;
+      flow_q  <= flow_d;
+      step_q  <= step_d;
+      rsp_q   <= rsp_d;
       if (state_q == EngSweep) begin
         sweep_q <= sweep_q + 1'b1;
         if (sweep_q == IdxW'(DEPTH - 1)) init_done_q <= 1'b1;
@@ -467,20 +472,37 @@ module lgs_exact_engine
   always_ff @(posedge clk_i) begin
     if (accept) begin
       req_q <= tbl_req_i;
+    end else if (drain_start) begin
+      req_q.op     <= TblInsert;
+      req_q.key    <= stash_o[drain_idx].key;
+      req_q.action <= stash_o[drain_idx].action;
+      req_q.data   <= stash_o[drain_idx].data;
     end
     read_slot_q <= read_slot_d;
   end
 
-  // pending scrub step, a second request while one waits is dropped
+  // drain bookkeeping
+  // a delete from a way gives every stash key one more search; the stash
+  // entry is cleared one cycle after the key is written into its way
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_pend_q <= 1'b0;
-      scrub_slot_q <= '0;
-    end else if (scrub_valid_i && init_done_q && (!scrub_pend_q || scrub_take)) begin
-      scrub_pend_q <= 1'b1;
-      scrub_slot_q <= scrub_index_i[IdxW-1:0];
-    end else if (scrub_take) begin
-      scrub_pend_q <= 1'b0;
+      drain_q       <= 1'b0;
+      drain_try_q   <= '0;
+      drain_clear_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        drain_q <= 1'b0;
+      end else if (drain_start) begin
+        drain_q <= 1'b1;
+      end
+      drain_clear_q <= drain_done && state_q == EngWrite;
+      for (int s = 0; s < StashEntries; s++) begin
+        if (way_freed) begin
+          drain_try_q[s] <= stash_o[s].valid;
+        end else if (!stash_o[s].valid || (drain_done && stash_hit_idx_q == StashIdxW'(s))) begin
+          drain_try_q[s] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -500,7 +522,7 @@ module lgs_exact_engine
       .cand_slot_i  (cand_slot_q),
       .hash_i       (state_q == EngHashOpt && !(|opt_bad)),
       .mirror_step_i(state_q == EngMirror),
-      .choose_i     (state_q == EngChoose),
+      .choose_i     (state_q == EngChoose && !stall_i),
       .opt_valid_o  (opt_valid),
       .found_o      (found),
       .dead_o       (dead),
@@ -519,7 +541,7 @@ module lgs_exact_engine
     b_req_o     = '0;
     b_we_o      = '0;
     b_addr_o    = read_slot_q;
-    wr_entry    = '0;
+    b_entry_o   = '0;
     mirror_we   = 1'b0;
     mirror_way  = path_way[step_q];
     mirror_slot = path_slot[step_q];
@@ -530,13 +552,6 @@ module lgs_exact_engine
         b_req_o  = '1;
         b_we_o   = '1;
         b_addr_o = {NumWays{sweep_q}};
-      end
-
-      EngIdle: begin
-        if (scrub_take) begin
-          b_req_o  = '1;
-          b_addr_o = {NumWays{scrub_slot_q}};
-        end
       end
 
       EngRead: begin
@@ -554,34 +569,19 @@ module lgs_exact_engine
       // the path is written from its empty end, so a moved key is in its new
       // slot before the next write reuses its old one
       EngWrite: begin
-        mirror_we                  = 1'b1;
+        mirror_we                  = !stall_i;
         b_req_o[path_way[step_q]]  = 1'b1;
         b_we_o[path_way[step_q]]   = 1'b1;
         b_addr_o[path_way[step_q]] = path_slot[step_q];
         if (step_q != '0) begin
-          wr_entry[path_way[step_q]] = path_entry[step_q-1];
+          b_entry_o[path_way[step_q]] = path_entry[step_q-1];
         end else if (req_q.op == TblInsert) begin
-          wr_entry[path_way[0]] = new_entry;
+          b_entry_o[path_way[0]] = new_entry;
         end
-      end
-
-      EngScrubFix: begin
-        b_req_o  = sbe_q;
-        b_we_o   = sbe_q;
-        wr_entry = entry_q;
       end
 
       default: ;
     endcase
-  end
-
-  for (genvar w = 0; w < NumWays; w++) begin : g_enc
-    lgs_secded_enc #(
-        .DATA_W(EntryW)
-    ) u_enc (
-        .data_i(wr_entry[w]),
-        .code_o(b_wdata_o[w])
-    );
   end
 
   // valid mirror
@@ -639,7 +639,13 @@ module lgs_exact_engine
   `LGS_COVER(StashInsert_C, state_q == EngChoose && dead && stash_free, clk_i, !rst_ni)
   `LGS_COVER(Full_C, tbl_rsp_o.valid && tbl_rsp_o.status == StFull, clk_i, !rst_ni)
   `LGS_COVER(VictimEcc_C, state_q == EngHashOpt && |opt_bad, clk_i, !rst_ni)
-  `LGS_COVER(ScrubFourWays_C, state_q == EngScrubFix && &(sbe_q | dbe_q), clk_i, !rst_ni)
-  `LGS_COVER(ScrubDropped_C, scrub_valid_i && scrub_pend_q && !scrub_take, clk_i, !rst_ni)
+  `LGS_ASSERT(StallOnPortB_A, stall_i |-> b_req_o != '0, clk_i, !rst_ni)
+  `LGS_ASSERT(DrainUnique_A, state_q == EngCheck && drain_q |-> key_hit == '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(DrainClearSet_A, drain_clear_q && (stash_set || stash_clear), clk_i, !rst_ni)
+
+  `LGS_COVER(DrainPath_C, drain_clear_q && moves != '0, clk_i, !rst_ni)
+  `LGS_COVER(DrainAbort_C, drain_abort, clk_i, !rst_ni)
+  `LGS_COVER(DrainDead_C, drain_q && state_q == EngChoose && dead, clk_i, !rst_ni)
+  `LGS_COVER(EngineStall_C, stall_i, clk_i, !rst_ni)
 
 endmodule

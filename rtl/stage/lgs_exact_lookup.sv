@@ -18,6 +18,9 @@ module lgs_exact_lookup
     input logic [         31:0] lkp_crc_b_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic            scrub_valid_i,
+    input logic [IdxW-1:0] scrub_slot_i,
+
     output logic                               a_re_o,
     output logic [NumWays-1:0][      IdxW-1:0] a_addr_o,
     input  logic [NumWays-1:0][EntryCodeW-1:0] a_rdata_i,
@@ -29,7 +32,10 @@ module lgs_exact_lookup
     output logic                             res_dbe_o,
     output logic           [ ActionIdxW-1:0] res_action_o,
     output logic           [ActionDataW-1:0] res_data_o,
-    output lgs_exact_err_t                   err_o
+    output lgs_exact_err_t [    NumWays-1:0] err_o,
+
+    output logic             [NumWays-1:0] corr_valid_o,
+    output lgs_exact_entry_t [NumWays-1:0] corr_entry_o
 );
 
   localparam int unsigned Stages = 3;
@@ -43,6 +49,7 @@ module lgs_exact_lookup
   lgs_exact_fields_t fields;
 
   logic [Stages-1:0] valid_q;
+  logic [Stages-1:0] scrub_q;
   logic [ExactKeyW-1:0] key_q[3];
   logic [NumWays-1:0][IdxW-1:0] slot_q[3];
   stash_res_t stash_res;
@@ -61,21 +68,21 @@ module lgs_exact_lookup
   logic res_dbe_d;
   logic [ActionIdxW-1:0] res_action_d;
   logic [ActionDataW-1:0] res_data_d;
-  lgs_exact_err_t err_d;
+  lgs_exact_err_t [NumWays-1:0] err_d;
 
   logic res_valid_q;
   logic res_hit_q;
   logic res_dbe_q;
   logic [ActionIdxW-1:0] res_action_q;
   logic [ActionDataW-1:0] res_data_q;
-  lgs_exact_err_t err_q;
+  lgs_exact_err_t [NumWays-1:0] err_q;
 
-  // way reads
+  // way reads, of a lookup or of a scrub step
   assign fields = lgs_exact_split(lkp_crc_a_i[TermW-1:0], lkp_crc_b_i[TermW-1:0]);
-  assign a_re_o = lkp_valid_i;
+  assign a_re_o = lkp_valid_i || scrub_valid_i;
 
   for (genvar w = 0; w < NumWays; w++) begin : g_addr
-    assign a_addr_o[w] = fields[w][IdxW-1:0];
+    assign a_addr_o[w] = scrub_valid_i ? scrub_slot_i : fields[w][IdxW-1:0];
   end
 
   // stash compare, in the cycle of the way reads
@@ -94,8 +101,10 @@ module lgs_exact_lookup
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      scrub_q <= '0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], lkp_valid_i};
+      scrub_q <= {scrub_q[Stages-2:0], scrub_valid_i};
     end
   end
 
@@ -152,26 +161,19 @@ module lgs_exact_lookup
     res_dbe_d = !res_hit_d && |dbe_q;
   end
 
-  // first erroneous way, uncorrectable first
+  // one event per way read with an error
   always_comb begin
-    err_d = '0;
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      if (sbe_q[w]) begin
-        err_d.valid = 1'b1;
-        err_d.way   = WayW'(w);
-        err_d.slot  = MaxSlotW'(slot_q[2][w]);
-      end
+    for (int w = 0; w < NumWays; w++) begin
+      err_d[w].valid = (valid_q[2] || scrub_q[2]) && (sbe_q[w] || dbe_q[w]);
+      err_d[w].dbe   = dbe_q[w];
+      err_d[w].way   = WayW'(w);
+      err_d[w].slot  = MaxSlotW'(slot_q[2][w]);
     end
-    for (int w = NumWays - 1; w >= 0; w--) begin
-      if (dbe_q[w]) begin
-        err_d.valid = 1'b1;
-        err_d.dbe   = 1'b1;
-        err_d.way   = WayW'(w);
-        err_d.slot  = MaxSlotW'(slot_q[2][w]);
-      end
-    end
-    err_d.valid = err_d.valid && valid_q[2];
   end
+
+  // corrected entries of a scrub step, written back through port b
+  assign corr_valid_o = sbe_q & {NumWays{scrub_q[2]}};
+  assign corr_entry_o = entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -201,6 +203,7 @@ module lgs_exact_lookup
   `LGS_ASSERT_KNOWN(LkpValidKnown_A, lkp_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT(LkpKeyKnown_A, lkp_valid_i |-> !$isunknown({lkp_key_i, lkp_crc_a_i, lkp_crc_b_i}),
               clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(LkpScrubOverlap_A, lkp_valid_i && scrub_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT(ResOneHot_A, res_valid_o |-> !(res_hit_o && res_dbe_o), clk_i, !rst_ni)
   `LGS_ASSERT(ResKnown_A, res_valid_o |-> !$isunknown({res_hit_o, res_dbe_o}), clk_i, !rst_ni)
 

@@ -22,10 +22,15 @@ from exact_model import (
 )
 
 CLK_NS = 2
+STAGE = 5
+EVT_W = 21
+EVT_PORTS = 2 * NUM_WAYS
 INSERT_BOUND = 64
 RSP_WATCHDOG = 200
 LATENCY = 4
+ENG_IDLE = 1
 ENG_WRITE = 10
+QUIET_WATCHDOG = 4000
 
 Pending = collections.namedtuple("Pending", "cycle key hit action data dbe check")
 
@@ -42,6 +47,7 @@ class Request:
         self.status = None
         self.moves = None
         self.latency = None
+        self.stalls = 0
 
 
 class ExactBench:
@@ -55,6 +61,9 @@ class ExactBench:
         self.errors = []
         self.lookups_on = True
         self.directed = None
+        self.focus = []
+        self.focus_rate = 0.8
+        self.presented = collections.Counter()
         self.lookups = collections.deque()
         self.lookup_count = 0
         self.hot_lookups = 0
@@ -62,6 +71,8 @@ class ExactBench:
         self.queue = collections.deque()
         self.scrub = None
         self.scrub_every = 0
+        self.scrub_next = None
+        self.stalls = 0
         self.events = []
         self.hot = []
         self.recent = collections.deque(maxlen=4)
@@ -118,10 +129,12 @@ class ExactBench:
             self.cur.done.set()
         self.cur = None
         self.scrub = None
+        self.scrub_next = None
         return await self.release_reset()
 
     def _idle_inputs(self):
         d = self.dut
+        d.stage_i.value = STAGE
         d.lkp_valid_i.value = 0
         d.lkp_key_i.value = 0
         d.lkp_crc_a_i.value = 0
@@ -139,8 +152,8 @@ class ExactBench:
             self.cycle += 1
             self._outputs()
             self._drive_table()
-            self._drive_scrub()
-            self._drive_lookup()
+            scrubbing = self._drive_scrub()
+            self._drive_lookup(scrubbing)
 
     async def cycles(self, n):
         for _ in range(n):
@@ -167,9 +180,20 @@ class ExactBench:
             self.errors.append(f"cycle {self.cycle}: missing result")
             self.lookups.popleft()
 
-        evt = int(d.ecc_evt_o.value)
-        if (evt >> 20) & 1:
-            self.events.append((self.cycle, (evt >> 19) & 1, (evt >> 16) & 7, evt & 0xFFFF))
+        # one event per port, lookup and scrub reads on 0 to 3, engine reads on 4 to 7
+        evts = int(d.ecc_evt_o.value)
+        for port in range(EVT_PORTS):
+            evt = (evts >> (EVT_W * port)) & ((1 << EVT_W) - 1)
+            if (evt >> 20) & 1:
+                self.events.append(
+                    (self.cycle, (evt >> 19) & 1, (evt >> 16) & 7, evt & 0xFFFF, port))
+                if port % NUM_WAYS != (evt >> 12) & 3:
+                    self.errors.append(f"cycle {self.cycle}: event of way {(evt >> 12) & 3} on port {port}")
+
+        if int(d.u_fix.stall_o.value):
+            self.stalls += 1
+            if self.cur is not None and self.cur.accepted is not None:
+                self.cur.stalls += 1
 
         self._track_moves()
 
@@ -194,7 +218,8 @@ class ExactBench:
             self.latencies[latency] += 1
             if status == 0:
                 self.moves[moves] += 1
-        service = self.cycle - req.accepted
+        # a cycle in which a scrub correction holds the engine adds one cycle
+        service = self.cycle - req.accepted - req.stalls
         if not self._service_ok(req.op, status, moves, service):
             self.errors.append(
                 f"cycle {self.cycle}: op {req.op} status {status} moves {moves} took {service} cycles")
@@ -280,15 +305,20 @@ class ExactBench:
             req.accepted = self.cycle
 
     def _drive_scrub(self):
+        """A scrub slot takes the cycle of a lookup, as in the stage."""
         d = self.dut
+        if self.scrub is None and self.scrub_next is not None:
+            self.scrub = self.scrub_next
+            self.scrub_next = (self.scrub_next + 1) & 0x3FFF
         if self.scrub is None and self.scrub_every and self.cycle % self.scrub_every == 0:
             self.scrub = self.rng.getrandbits(16)
         if self.scrub is not None:
             d.scrub_valid_i.value = 1
             d.scrub_index_i.value = self.scrub
             self.scrub = None
-        else:
-            d.scrub_valid_i.value = 0
+            return True
+        d.scrub_valid_i.value = 0
+        return False
 
     def _pick_key(self):
         r = self.rng.random()
@@ -296,6 +326,9 @@ class ExactBench:
         if self.hot and r < 0.5:
             self.hot_lookups += 1
             return self.rng.choice(self.hot)
+        focus = [k for k in self.focus if k in keys]
+        if focus and r < self.focus_rate:
+            return self.rng.choice(focus)
         if self.recent and r < 0.6:
             return self.rng.choice(list(self.recent))
         if self.cur is not None and r < 0.7:
@@ -322,8 +355,11 @@ class ExactBench:
             return 0, 0, 0, 1
         return hit, action, data, 0
 
-    def _drive_lookup(self):
+    def _drive_lookup(self, scrubbing):
         d = self.dut
+        if scrubbing:
+            d.lkp_valid_i.value = 0
+            return
         if self.directed is not None:
             self.present_lookup(self.directed)
             self.directed = None
@@ -344,6 +380,7 @@ class ExactBench:
         hit, action, data, dbe = self.expected(key)
         self.lookups.append(Pending(self.cycle, key, hit, action, data, dbe, check))
         self.lookup_count += 1
+        self.presented[key] += 1
 
     async def lookup_once(self, key):
         """One lookup with the random stream stopped; returns (hit, dbe, action, data, events)."""
@@ -434,8 +471,24 @@ class ExactBench:
             where[e["key"]] = "stash"
         return where, dups
 
-    def check_structure(self):
+    def drain_pending(self):
+        eng = self.dut.u_engine
+        return int(eng.drain_try_q.value) & int(eng.u_stash.valid_q.value)
+
+    async def quiet(self):
+        """Wait until the engine is idle with no stash drain left to try."""
+        eng = self.dut.u_engine
+        for _ in range(QUIET_WATCHDOG):
+            busy = self.cur is not None or self.queue
+            idle = int(eng.state_q.value) == ENG_IDLE and not int(eng.drain_clear_q.value)
+            if not busy and idle and not self.drain_pending():
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError("engine busy or a stash drain pending after the watchdog")
+
+    async def check_structure(self):
         """Every installed key is stored once, in one of its own slots or the stash."""
+        await self.quiet()
         where, dups = self.placement_map()
         problems = [f"key {k:#x} stored twice" for k in dups]
         keys = self.model.keys

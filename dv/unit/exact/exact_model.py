@@ -44,6 +44,35 @@ def slots(key, depth, seed_a, seed_b):
     return [f % depth for f in fields]
 
 
+def _parity_masks():
+    masks = [0] * HAM_W
+    pos = 3
+    for i in range(ENTRY_W):
+        while pos & (pos - 1) == 0:
+            pos += 1
+        for j in range(HAM_W):
+            if (pos >> j) & 1:
+                masks[j] |= 1 << i
+        pos += 1
+    return masks
+
+
+HAM_W = CODE_W - ENTRY_W - 1
+_MASKS = _parity_masks()
+
+
+def encode(data):
+    """SECDED code word of an entry, as lgs_secded_enc builds it."""
+    hamming = sum((bin(data & m).count("1") & 1) << j for j, m in enumerate(_MASKS))
+    word = (hamming << ENTRY_W) | data
+    overall = bin(word).count("1") & 1
+    return (overall << (CODE_W - 1)) | word
+
+
+def is_codeword(word):
+    return encode(word & ((1 << ENTRY_W) - 1)) == word
+
+
 def pack_entry(key, action, data, valid=1):
     return (valid << VALID_BIT) | (key << KEY_LSB) | (action << ACTION_LSB) | data
 

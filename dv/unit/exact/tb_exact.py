@@ -19,6 +19,7 @@ from exact_model import (
     ST_OK,
     STASH_ENTRIES,
     VALID_BIT,
+    is_codeword,
     key_for_slots,
 )
 
@@ -92,7 +93,7 @@ async def fill_to_full(dut):
         if inserts > 2 * TABLE:
             raise AssertionError("no FULL before twice the table size")
     bench.check()
-    where = bench.check_structure()
+    where = await bench.check_structure()
     in_stash = sum(1 for loc in where.values() if loc == "stash")
     dut._log.info(
         "first FULL after %d keys: load %.1f%% of %d slots (%d in the stash), "
@@ -112,7 +113,7 @@ async def fill_to_full(dut):
     req = await bench.insert(stash_keys[0], 3, 4)
     assert req.status == ST_OK
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
     # delete half, check, reinsert with new contents
     keys = list(bench.model.keys)
@@ -124,7 +125,7 @@ async def fill_to_full(dut):
     for key in gone[:50]:
         req = await bench.delete(key)
         assert req.status == ST_MISSING
-    bench.check_structure()
+    await bench.check_structure()
     for key in gone:
         if len(bench.model.keys) >= target - STASH_ENTRIES:
             break
@@ -132,7 +133,7 @@ async def fill_to_full(dut):
         assert req.status == ST_OK
     await bench.cycles(20)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -161,7 +162,7 @@ async def status_codes(dut):
 
     req = await bench.op(3, keys[0])
     assert req.status == ST_BAD_OPCODE and req.latency == 1
-    bench.check_structure()
+    await bench.check_structure()
 
     # delete then reinsert with new contents
     for key in keys[:20]:
@@ -183,7 +184,7 @@ async def status_codes(dut):
 
     # the new seeds place keys and serve lookups
     await fill(bench, (TABLE * 3) // 4, rng)
-    bench.check_structure()
+    await bench.check_structure()
     req = await bench.seed(1, 2)
     assert req.status == ST_LOCKED
     await bench.cycles(20)
@@ -206,7 +207,7 @@ async def fill_and_look_up(bench, count, rng):
     for key in bench.key_list():
         await bench.lookup_once(key)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 async def empty_table(bench):
@@ -255,7 +256,7 @@ async def stash_keys(dut):
         req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
         assert req.status == ST_OK, f"insert at {len(bench.model.keys)} keys gave {req.status}"
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
     held = [e["key"] for e in bench.stash()]
     placed = [k for k in bench.key_list() if k not in held][:3]
 
@@ -274,7 +275,7 @@ async def stash_keys(dut):
         req = await bench.delete(key)
         assert req.status == ST_MISSING
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
     # reinsert with new contents
     for key in held:
@@ -285,7 +286,7 @@ async def stash_keys(dut):
         assert req.status == ST_DUP
     await bench.cycles(20)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -294,7 +295,7 @@ async def victim_double_error(dut):
     bench = await bench_up(dut, 3)
     rng = random.Random(SEED + 3)
     await fill(bench, (TABLE * 85) // 100, rng)
-    where = bench.check_structure()
+    where = await bench.check_structure()
     occupied = inverse(where)
 
     # a new key whose candidates and all their other slots are taken, so that
@@ -349,7 +350,7 @@ async def victim_double_error(dut):
     bad = {w << 12 | s for w, s in enumerate(bench.model.slots(victim)) if (w, s) in second}
     events = await bench.lookup_once(victim)
     bench.check()
-    assert [e[3] for e in events if e[1] == 1] == [min(bad)], events
+    assert sorted(e[3] for e in events if e[1] == 1) == sorted(bad), events
 
     # repaired, the same insert goes through
     bench.lookups_on = False
@@ -362,10 +363,10 @@ async def victim_double_error(dut):
     assert req.status == ST_OK
     assert 2 <= req.moves <= 8, f"moves {req.moves}"
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
     # an uncorrectable candidate aborts as well, and delete reports it
-    where = bench.check_structure()
+    where = await bench.check_structure()
     occupied = inverse(where)
     for _ in range(100000):
         key = rng.getrandbits(128)
@@ -402,18 +403,18 @@ async def victim_double_error(dut):
     assert req.status == ST_OK
     await bench.cycles(10)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def single_error_and_scrub(dut):
-    """Corrected on lookup, written back by a scrub step, events reported."""
+    """Corrected on lookup, written back by a scrub step, one event per damaged read."""
     bench = await bench_up(dut, 4)
     rng = random.Random(SEED + 4)
     await fill(bench, 200, rng)
     bench.lookups_on = False
     await bench.drain()
-    where = bench.check_structure()
+    where = await bench.check_structure()
     placed = [(k, loc) for k, loc in where.items() if loc != "stash"]
     key, (w, s) = placed[0]
     clean = bench.mem_read(w, s)
@@ -423,42 +424,44 @@ async def single_error_and_scrub(dut):
     bench.placement = where
     events = await bench.lookup_once(key)
     bench.check()
-    assert (UNIT_EXACT, w << 12 | s) in [(e[2], e[3]) for e in events if e[1] == 0], events
+    assert [(e[1], e[2], e[3], e[4]) for e in events] == [(0, UNIT_EXACT, w << 12 | s, w)], events
     assert bench.mem_read(w, s) != clean, "a lookup must not write"
 
     first_event = len(bench.events)
     await bench.scrub_step(s + 3 * DEPTH)
     assert bench.mem_read(w, s) == clean, "scrub did not write back"
-    scrub_events = bench.events[first_event:]
-    assert (0, w << 12 | s) in [(e[1], e[3]) for e in scrub_events], scrub_events
+    scrub_events = [(e[1], e[3], e[4]) for e in bench.events[first_event:]]
+    assert scrub_events == [(0, w << 12 | s, w)], scrub_events
     bench.corrupt = {}
     events = await bench.lookup_once(key)
     assert not events, events
 
-    # two ways of one slot index, reported in way order
+    # two ways of one slot index, reported together
     slot = s
     for way in (0, 2):
         await bench.flip(way, slot, [CODE_W - 1 - way])
     before = [bench.mem_read(way, slot) for way in range(NUM_WAYS)]
     first_event = len(bench.events)
     await bench.scrub_step(slot)
-    got = [e[3] for e in bench.events[first_event:]]
-    assert got == [0 << 12 | slot, 2 << 12 | slot], got
+    got = [(e[0], e[3], e[4]) for e in bench.events[first_event:]]
+    assert [g[1:] for g in got] == [(0 << 12 | slot, 0), (2 << 12 | slot, 2)], got
+    assert got[0][0] == got[1][0], got
     for way in (0, 2):
         assert bench.mem_read(way, slot) == before[way] ^ (1 << (CODE_W - 1 - way))
 
-    # a scrub step with four corrected ways holds off an insert
+    # a scrub step with four corrected ways leaves an insert alone
     slot = placed[2][1][1]
     for way in range(NUM_WAYS):
         await bench.flip(way, slot, [CODE_W - 1])
     bench.scrub = slot
     first_event = len(bench.events)
-    await bench.cycles(3)
     req = await bench.insert(rng.getrandbits(128), 1, 2)
     assert req.status == ST_OK
-    assert 8 <= req.latency <= 14, f"insert behind a scrub took {req.latency} cycles"
-    got = [(e[1], e[3]) for e in bench.events[first_event:]]
-    assert got == [(0, way << 12 | slot) for way in range(NUM_WAYS)], got
+    assert req.latency == 7 and req.moves == 0, f"insert beside a scrub took {req.latency} cycles"
+    await bench.cycles(4)
+    got = [(e[1], e[3], e[4]) for e in bench.events[first_event:] if e[4] < NUM_WAYS]
+    assert got == [(0, way << 12 | slot, way) for way in range(NUM_WAYS)], got
+    assert all(is_codeword(bench.mem_read(way, slot)) for way in range(NUM_WAYS))
 
     # an uncorrectable word is reported and left alone
     key, (w, s) = placed[1]
@@ -466,12 +469,12 @@ async def single_error_and_scrub(dut):
     word = bench.mem_read(w, s)
     first_event = len(bench.events)
     await bench.scrub_step(s)
-    assert (1, w << 12 | s) in [(e[1], e[3]) for e in bench.events[first_event:]]
+    assert [(e[1], e[3], e[4]) for e in bench.events[first_event:]] == [(1, w << 12 | s, w)]
     assert bench.mem_read(w, s) == word
     await bench.flip(w, s, [1, 2])
     await bench.cycles(10)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -507,7 +510,7 @@ async def sweep_after_reset(dut):
     await fill(bench, 500, rng)
     await bench.cycles(10)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
 
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
@@ -528,10 +531,221 @@ async def crowded_slots(dut):
             req = await bench.delete(key)
             results[("delete", req.status)] += 1
         if step % 50 == 0:
-            bench.check_structure()
+            await bench.check_structure()
     await bench.cycles(10)
     bench.check()
-    bench.check_structure()
+    await bench.check_structure()
     dut._log.info("crowded slots: %s", dict(results))
     assert results[("insert", ST_FULL, False)] > 0
     assert sum(n for k, n in results.items() if k[0] == "insert" and k[2]) > 20
+
+
+@cocotb.test(timeout_time=100, timeout_unit="ms")
+async def ecc_event_ports(dut):
+    """Every read of a damaged word is one event, lookup and engine reads in the same cycle."""
+    bench = await bench_up(dut, 9)
+    rng = random.Random(SEED + 9)
+    await fill(bench, 300, rng)
+    bench.lookups_on = False
+    await bench.drain()
+    where = await bench.check_structure()
+    key, (w, s) = next((k, loc) for k, loc in where.items() if loc != "stash")
+    await bench.flip(w, s, [17])
+    bench.corrupt = {(w, s): "sbe"}
+    bench.placement = where
+
+    # the key is looked up in every cycle while the engine reads its slots
+    bench.focus = [key]
+    bench.focus_rate = 1.0
+    first_event = len(bench.events)
+    looked = bench.presented[key]
+    bench.lookups_on = True
+    for _ in range(3):
+        req = await bench.insert(key, 1, 1)
+        assert req.status == ST_DUP
+    await bench.cycles(5)
+    bench.lookups_on = False
+    await bench.drain()
+    looked = bench.presented[key] - looked
+    events = bench.events[first_event:]
+    bench.check()
+
+    index = w << 12 | s
+    assert all((e[1], e[2], e[3]) == (0, UNIT_EXACT, index) for e in events), events
+    lookup_cycles = [e[0] for e in events if e[4] == w]
+    engine_cycles = [e[0] for e in events if e[4] == NUM_WAYS + w]
+    assert len(lookup_cycles) == looked, f"{len(lookup_cycles)} lookup events for {looked} lookups"
+    assert len(engine_cycles) == 3, f"{len(engine_cycles)} engine events for 3 candidate reads"
+    assert set(engine_cycles) <= set(lookup_cycles), "an engine event without the lookup event beside it"
+    dut._log.info("%d lookups and 3 engine reads of a damaged word gave %d events",
+                  looked, len(events))
+
+    # a delete rewrites the slot, which ends the events
+    req = await bench.delete(key)
+    assert req.status == ST_OK
+    bench.corrupt = {}
+    assert is_codeword(bench.mem_read(w, s))
+    events = await bench.lookup_once(key)
+    assert not events, events
+
+
+async def scrub_pass_with_inserts(bench, rng, planted, passes):
+    """Scrub slots in every cycle for whole passes, with table commands back to back."""
+    start = bench.cycle
+    bench.scrub_next = rng.randrange(1 << 14)
+    installed = [k for k in bench.key_list()]
+    rng.shuffle(installed)
+    ops = 0
+    while bench.cycle - start < passes * DEPTH + 8:
+        batch = []
+        for _ in range(16):
+            if installed and rng.random() < 0.5:
+                batch.append(bench.op(1, installed.pop()))
+            else:
+                batch.append(bench.op(0, rng.getrandbits(128), *rand_action(rng)))
+        tasks = [cocotb.start_soon(b) for b in batch]
+        for t in tasks:
+            req = await t
+            assert req.status in (ST_OK, ST_FULL), f"status {req.status}"
+        ops += len(batch)
+    bench.scrub_next = None
+    await bench.cycles(8)
+    return ops
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def scrub_every_cycle(dut):
+    """Scrub slots in every cycle beside back-to-back commands correct every planted error."""
+    bench = await bench_up(dut, 10)
+    rng = random.Random(SEED + 10)
+    await fill(bench, (TABLE * 3) // 4, rng)
+    bench.lookups_on = False
+    await bench.drain()
+
+    # scattered errors in every way, and a run of neighbouring slots per way
+    # whose corrections arrive in consecutive cycles
+    planted = set()
+    for w in range(NUM_WAYS):
+        planted |= {(w, s) for s in rng.sample(range(DEPTH), 12)}
+        run = rng.randrange(DEPTH - 8)
+        planted |= {(w, s) for s in range(run, run + 8)}
+    for w, s in sorted(planted):
+        await bench.flip(w, s, [rng.randrange(CODE_W)])
+    first_event = len(bench.events)
+    stalls = bench.stalls
+
+    ops = await scrub_pass_with_inserts(bench, rng, planted, 1)
+    bench.check()
+    await bench.check_structure()
+    left = [(w, s) for w in range(NUM_WAYS) for s in range(DEPTH) if not is_codeword(bench.mem_read(w, s))]
+    assert not left, f"{len(left)} words still damaged: {left[:8]}"
+    scrub_events = [e for e in bench.events[first_event:] if e[4] < NUM_WAYS]
+    assert all(e[1] == 0 and ((e[3] >> 12) & 3, e[3] & 0xFFF) in planted for e in scrub_events)
+    dut._log.info(
+        "%d planted errors, %d commands in one pass, %d scrub events, %d engine stalls, "
+        "max insert latency %d cycles", len(planted), ops, len(scrub_events),
+        bench.stalls - stalls, bench.max_latency)
+    assert bench.max_latency <= 64
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def stash_drains(dut):
+    """After deletes the stash moves back into the ways and the table refills to its load."""
+    bench = await bench_up(dut, 11)
+    rng = random.Random(SEED + 11)
+
+    async def fill_to_full():
+        while True:
+            req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
+            if req.status == ST_FULL:
+                return len(bench.model.keys)
+            assert req.status == ST_OK
+
+    full_load = await fill_to_full()
+    assert len(bench.stash()) == STASH_ENTRIES
+    held = [e["key"] for e in bench.stash()]
+    bench.focus = list(held)
+    bench.focus_rate = 0.7
+
+    # delete a quarter, keeping the stash keys
+    keys = [k for k in bench.key_list() if k not in held]
+    rng.shuffle(keys)
+    for key in keys[: full_load // 4]:
+        req = await bench.delete(key)
+        assert req.status == ST_OK
+    await bench.quiet()
+    where = await bench.check_structure()
+    left = [k for k in held if where[k] == "stash"]
+    drained = len(held) - len(left)
+    seen = {k: bench.presented[k] for k in held}
+    dut._log.info("after deleting %d of %d keys, %d of %d stash keys moved into the ways",
+                  full_load // 4, full_load, drained, len(held))
+    assert not left, f"{len(left)} keys still in the stash"
+    assert min(seen.values()) > 0
+
+    # refill to the first FULL again
+    bench.focus = []
+    refill_load = await fill_to_full()
+    await bench.cycles(10)
+    bench.check()
+    await bench.check_structure()
+    dut._log.info("first FULL at %d keys, after the refill at %d keys, %d lookups",
+                  full_load, refill_load, bench.lookup_count)
+    # the first FULL of a random fill varies by about one percent of the slots
+    assert refill_load >= full_load - TABLE // 50, f"refill stopped at {refill_load} keys"
+    assert len(bench.stash()) == STASH_ENTRIES
+    assert not set(held) & {e["key"] for e in bench.stash()}, "an old stash key came back"
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def drain_double_error(dut):
+    """An uncorrectable entry read by a drain leaves the stash key where it is."""
+    bench = await bench_up(dut, 12)
+    rng = random.Random(SEED + 12)
+    while not bench.stash():
+        req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
+        assert req.status == ST_OK
+    where = await bench.check_structure()
+    key = bench.stash()[0]["key"]
+    cands = list(enumerate(bench.model.slots(key)))
+    assert all(where.get(k) != "stash" for k in bench.key_list() if k != key)
+    w, s = cands[0]
+    victim = inverse(where)[(w, s)]
+
+    # damage a candidate of the stash key, then free a slot elsewhere
+    bench.focus = [key, victim]
+    await bench.flip(w, s, [0, 1])
+    bench.corrupt = {(w, s): "dbe"}
+    bench.placement = where
+    other = next(k for k, loc in where.items() if loc != "stash" and loc not in cands)
+    first_event = len(bench.events)
+    before = bench.snapshot()
+    req = await bench.delete(other)
+    assert req.status == ST_OK
+    await bench.quiet()
+    after = bench.snapshot()
+    changed = [(v, i) for v in range(NUM_WAYS) for i in range(DEPTH) if before[0][v][i] != after[0][v][i]]
+    assert changed == [where[other]], f"writes beside the delete: {changed}"
+    assert [e["key"] for e in bench.stash()] == [key]
+    engine_dbe = [e for e in bench.events[first_event:] if e[4] == NUM_WAYS + w and e[1] == 1]
+    assert any(e[3] == (w << 12 | s) for e in engine_dbe), "the drain read gave no event"
+    del bench.placement[other]
+    await bench.cycles(10)
+    bench.check()
+
+    # repaired, the next delete lets the key out of the stash
+    bench.lookups_on = False
+    await bench.drain()
+    await bench.flip(w, s, [0, 1])
+    bench.corrupt = {}
+    bench.lookups_on = True
+    for k in [k for k in bench.key_list() if k not in (key, victim)][:64]:
+        req = await bench.delete(k)
+        assert req.status == ST_OK
+        await bench.quiet()
+        if not bench.stash():
+            break
+    assert not bench.stash(), "the stash key never drained"
+    await bench.cycles(10)
+    bench.check()
+    await bench.check_structure()

@@ -11,6 +11,7 @@ RTL = sim.ROOT / "rtl" / "stage"
 # the unit's own sources in compile order, so that the unit builds without the
 # rest of the stage
 SOURCES = [
+    RTL / "lgs_stage_pkg.sv",
     RTL / "lgs_exact_pkg.sv",
     RTL / "lgs_exact_hash.sv",
     RTL / "lgs_exact_seed.sv",
@@ -18,6 +19,7 @@ SOURCES = [
     RTL / "lgs_exact_lookup.sv",
     RTL / "lgs_exact_path.sv",
     RTL / "lgs_exact_engine.sv",
+    RTL / "lgs_exact_fix.sv",
     RTL / "lgs_exact.sv",
 ]
 
