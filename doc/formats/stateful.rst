@@ -298,14 +298,12 @@ on the same index sees the error even before it reaches the RAM. An
 operation that takes its old value from an in-flight write reports nothing for
 the RAM word underneath.
 
-Each report is one ``ecc_evt_o`` pulse with ``dbe`` (0 for a corrected error),
-the unit (``EccSalu0``, ``EccSalu1``, ``EccCounter`` or ``EccMeter``) and the
-index. ``lgs_cntmtr`` has one event port for two RAMs. When both report in
-the same cycle, the counter event is sent first and the meter event is held
-in a register. The held event is sent in the next cycle without a counter
-event, and a meter event that arrives while the hold register is full
-replaces it. Events can therefore be lost only under errors in both RAMs in
-consecutive cycles.
+Each report is one event pulse with ``dbe`` (0 for a corrected error), the unit
+(``EccSalu0``, ``EccSalu1``, ``EccCounter`` or ``EccMeter``) and the index. A
+RAM reads at most one word per cycle, so it raises at most one event per cycle.
+``lgs_salu`` reports on ``ecc_evt_o``. ``lgs_cntmtr`` reports the counter RAM
+on ``cnt_ecc_evt_o`` and the meter RAM on ``mtr_ecc_evt_o``, so events of the
+two RAMs in the same cycle are both reported.
 
 Reset and initialization
 ------------------------
@@ -326,14 +324,14 @@ request, whatever the operation.
 Unit            Outputs                                             Latency
 ==============  ==================================================  =======
 ``lgs_salu``    ``out_valid_o``, ``ctl_rvalid_o``, ``ecc_evt_o``    3
+``lgs_cntmtr``  ``cnt_ecc_evt_o``, ``mtr_ecc_evt_o``                3
 ``lgs_cntmtr``  ``color_valid_o``, ``ctl_rvalid_o``                 5
 ==============  ==================================================  =======
 
 ``out_valid_o`` follows every ``req_valid_i``. ``color_valid_o`` follows every
 ``req_valid_i`` with ``mtr_en_i``. ``ctl_rvalid_o`` follows every
-``ctl_valid_i``, scrubs included. ``ecc_evt_o`` is sent 3 cycles after the
-request by ``lgs_salu`` and 4 cycles after it by ``lgs_cntmtr``, or later when
-held.
+``ctl_valid_i``, scrubs included. An ECC event belongs to the request or
+control operation 3 cycles earlier.
 
 Pipelines
 ---------
@@ -377,11 +375,12 @@ update time and the rates, which are known only after the RAM read.
 Ports
 -----
 
-``lgs_salu`` has the parameters ``STAGE``, ``ARRAY`` (0 or 1) and ``DEPTH``.
+``lgs_salu`` has the parameters ``ARRAY`` (0 or 1) and ``DEPTH``.
 
 ===================  ===  =================  =====================================
 Port                 Dir  Width              Description
 ===================  ===  =================  =====================================
+``stage_i``          in   4                  stage number, tied at the top level
 ``cfg_i``            in   ``lgs_cfg_wr_t``   configuration beats
 ``commit_i``         in   ``lgs_commit_t``   commit load
 ``commit_busy_o``    out  1                  shadow copy in progress
@@ -403,7 +402,7 @@ Port                 Dir  Width              Description
 ``init_done_o``      out  1                  initialization sweep finished
 ===================  ===  =================  =====================================
 
-``lgs_cntmtr`` has the parameter ``STAGE``.
+``lgs_cntmtr`` has no parameters.
 
 ===================  ===  =================  =====================================
 Port                 Dir  Width              Description
@@ -426,6 +425,7 @@ Port                 Dir  Width              Description
 ``ctl_rvalid_o``     out  1                  control result valid
 ``ctl_rdata_o``      out  128                result
 ``ctl_status_o``     out  ``lgs_status_e``   ``StOk`` or ``StEccError``
-``ecc_evt_o``        out  ``lgs_ecc_evt_t``  ECC event
+``cnt_ecc_evt_o``    out  ``lgs_ecc_evt_t``  ECC event of the counter RAM
+``mtr_ecc_evt_o``    out  ``lgs_ecc_evt_t``  ECC event of the meter RAM
 ``init_done_o``      out  1                  initialization sweep finished
 ===================  ===  =================  =====================================

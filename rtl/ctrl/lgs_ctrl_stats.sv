@@ -189,6 +189,10 @@ module lgs_ctrl_stats
 
   `LGS_ASSERT_INIT(LocFits_A, $bits(dbe_loc_t) == AxilDataW)
   `LGS_ASSERT_INIT(PerrFits_A, IdxPerr + NumPerr <= IdxTxDrop)
+  `LGS_ASSERT_INIT(StageFits_A, NUM_STAGES <= (1 << $bits(loc_d.stage)))
+  for (genvar s = 0; s < NUM_STAGES; s++) begin : g_ecc_chk
+    `LGS_ASSERT(EccLocValid_A, ecc_sum_i[s].dbe_valid == (ecc_sum_i[s].dbe != '0), clk_i, !rst_ni)
+  end
   for (genvar p = 0; p < NumPorts; p++) begin : g_evt_chk
     `LGS_ASSERT_NEVER(TxReasonRange_A,
                       tx_drop_evt_i[p].valid && int'(tx_drop_evt_i[p].reason) >= NumTxDrop, clk_i,

@@ -3,12 +3,7 @@
 module lgs_cntmtr
   import lgs_pkg::*;
   import lgs_cntmtr_pkg::*;
-#(
-    // every stage unit takes its stage number, this one has no stage-addressed configuration
-    /* verilator lint_off UNUSEDPARAM */
-    parameter int unsigned STAGE = 0
-    /* verilator lint_on UNUSEDPARAM */
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -35,7 +30,8 @@ module lgs_cntmtr
     output logic         [CtrlResultW-1:0] ctl_rdata_o,
     output lgs_status_e                    ctl_status_o,
 
-    output lgs_ecc_evt_t ecc_evt_o,
+    output lgs_ecc_evt_t cnt_ecc_evt_o,
+    output lgs_ecc_evt_t mtr_ecc_evt_o,
     output logic         init_done_o
 );
 
@@ -183,28 +179,9 @@ module lgs_cntmtr
   assign color_valid_o = mtr_res_valid && (mtr_res_op == MtrOpPkt);
   assign color_o       = (mtr_res_valid && mtr_res_dbe) ? ColorRed : mtr_res_color;
 
-  // one event port for two rams: the meter event waits a cycle on a collision
-  lgs_ecc_evt_t evt_hold_q;
-  lgs_ecc_evt_t evt_out_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_hold_q <= '0;
-      evt_out_q  <= '0;
-    end else if (cnt_evt.valid) begin
-      evt_out_q <= cnt_evt;
-      if (mtr_evt.valid) begin
-        evt_hold_q <= mtr_evt;
-      end
-    end else if (evt_hold_q.valid) begin
-      evt_out_q  <= evt_hold_q;
-      evt_hold_q <= mtr_evt;
-    end else begin
-      evt_out_q <= mtr_evt;
-    end
-  end
-
-  assign ecc_evt_o = evt_out_q;
+  // each ram reports on its own port
+  assign cnt_ecc_evt_o = cnt_evt;
+  assign mtr_ecc_evt_o = mtr_evt;
 
   // assertions
 `ifndef SYNTHESIS

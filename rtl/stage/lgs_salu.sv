@@ -4,13 +4,13 @@ module lgs_salu
   import lgs_pkg::*;
   import lgs_salu_pkg::*;
 #(
-    parameter  int unsigned STAGE  = 0,
     parameter  int unsigned ARRAY  = 0,
     parameter  int unsigned DEPTH  = SaluDepthDefault,
     localparam int unsigned IndexW = $clog2(DEPTH)
 ) (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [StageW-1:0] stage_i,
 
     // chunks arrive in order, so last is not needed, and epoch switches are the user's
     /* verilator lint_off UNUSEDSIGNAL */
@@ -64,7 +64,7 @@ module lgs_salu
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_hit = cfg_i.valid && (cfg_i.target == CfgSaluProgram) &&
-                   (cfg_i.stage == StageW'(STAGE)) && (cfg_i.index[SaluProgW] == ARRAY[0]);
+                   (cfg_i.stage == stage_i) && (cfg_i.index[SaluProgW] == ARRAY[0]);
   assign cfg_prog = cfg_i.index[SaluProgW-1:0];
 
   always_comb begin

@@ -5,24 +5,24 @@ module lgs_stage
   import lgs_stage_pkg::*;
   import lgs_cntmtr_pkg::CntMtrLatency;
 #(
-    parameter int unsigned STAGE        = 0,
     parameter int unsigned EXACT_DEPTH  = ExactDepthDefault,
     parameter int unsigned TCAM_ENTRIES = TcamEntriesDefault,
     parameter int unsigned SALU_DEPTH   = SaluDepthDefault
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  lgs_slot_t    slot_i,
-    output lgs_slot_t    slot_o,
-    input  lgs_cfg_wr_t  cfg_i,
-    input  lgs_commit_t  commit_i,
-    output logic         commit_busy_o,
-    input  logic         tbl_req_valid_i,
-    input  lgs_tbl_req_t tbl_req_i,
-    output logic         tbl_req_ready_o,
-    output lgs_tbl_rsp_t tbl_rsp_o,
-    output lgs_ecc_evt_t ecc_evt_o,
-    output logic         init_done_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic         [StageW-1:0] stage_i,
+    input  lgs_slot_t                 slot_i,
+    output lgs_slot_t                 slot_o,
+    input  lgs_cfg_wr_t               cfg_i,
+    input  lgs_commit_t               commit_i,
+    output logic                      commit_busy_o,
+    input  logic                      tbl_req_valid_i,
+    input  lgs_tbl_req_t              tbl_req_i,
+    output logic                      tbl_req_ready_o,
+    output lgs_tbl_rsp_t              tbl_rsp_o,
+    output lgs_ecc_sum_t              ecc_sum_o,
+    output logic                      init_done_o
 );
 
   localparam int unsigned TcamIndexW = $clog2(TCAM_ENTRIES);
@@ -56,8 +56,9 @@ module lgs_stage
     return kind == SlotScrub;
   endfunction
 
-  function automatic logic is_own(lgs_slot_kind_e kind, logic [StageW-1:0] stage);
-    return kind == SlotCtrl && stage == StageW'(STAGE);
+  function automatic logic is_own(lgs_slot_kind_e kind, logic [StageW-1:0] stage,
+                                  logic [StageW-1:0] own);
+    return kind == SlotCtrl && stage == own;
   endfunction
 
   // phv delay line up to the action word
@@ -100,8 +101,7 @@ module lgs_stage
   lgs_stage_policy_t [1:0] policy_bank_q;
   logic                    policy_write;
 
-  assign policy_write = cfg_i.valid && cfg_i.stage == StageW'(STAGE) &&
-      cfg_i.target == CfgStagePolicy;
+  assign policy_write = cfg_i.valid && cfg_i.stage == stage_i && cfg_i.target == CfgStagePolicy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,11 +127,10 @@ module lgs_stage
   logic [                31:0] seed_a;
   logic [                31:0] seed_b;
 
-  lgs_xbar_hash #(
-      .STAGE(STAGE)
-  ) u_xbar_hash (
+  lgs_xbar_hash u_xbar_hash (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .stage_i (stage_i),
       .cfg_i   (cfg_i),
       .commit_i(commit_i),
       .valid_i (is_packet(meta[0].kind)),
@@ -148,20 +147,20 @@ module lgs_stage
   );
 
   // exact table
-  logic                           exact_valid;
-  logic                           exact_hit;
-  logic                           exact_dbe;
-  logic         [ ActionIdxW-1:0] exact_action;
-  logic         [ActionDataW-1:0] exact_data;
-  lgs_ecc_evt_t                   exact_ecc;
-  logic                           exact_init_done;
+  logic                             exact_valid;
+  logic                             exact_hit;
+  logic                             exact_dbe;
+  logic         [   ActionIdxW-1:0] exact_action;
+  logic         [  ActionDataW-1:0] exact_data;
+  lgs_ecc_evt_t [EccExactPorts-1:0] exact_ecc;
+  logic                             exact_init_done;
 
   lgs_exact #(
-      .STAGE(STAGE),
       .DEPTH(EXACT_DEPTH)
   ) u_exact (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .stage_i        (stage_i),
       .lkp_valid_i    (xbar_valid),
       .lkp_key_i      (key[ExactKeyW-1:0]),
       .lkp_crc_a_i    (crc_a),
@@ -205,7 +204,7 @@ module lgs_stage
   end
 
   assign tcam_write = is_own(
-      meta[TcamCycle].kind, meta[TcamCycle].ctrl.stage
+      meta[TcamCycle].kind, meta[TcamCycle].ctrl.stage, stage_i
   ) && meta[TcamCycle].ctrl.op == CtrlTcamWrite;
   assign tcam_entry = tcam_operand_q[TcamCycle];
 
@@ -292,11 +291,11 @@ module lgs_stage
   logic                                     action_init_done;
 
   lgs_action #(
-      .STAGE     (STAGE),
       .SALU_DEPTH(SALU_DEPTH)
   ) u_action (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .stage_i      (stage_i),
       .cfg_i        (cfg_i),
       .commit_i     (commit_i),
       .error_index_i(policy_shadow_q.error_action),
@@ -349,7 +348,7 @@ module lgs_stage
   logic         [NumSalu-1:0]       salu_init_done;
 
   assign request_meta = meta[RequestCycle];
-  assign request_own  = is_own(request_meta.kind, request_meta.ctrl.stage);
+  assign request_own  = is_own(request_meta.kind, request_meta.ctrl.stage, stage_i);
   assign unit_ctl_op  = is_scrub(request_meta.kind) ? CtrlScrub : request_meta.ctrl.op;
 
   for (genvar a = 0; a < NumSalu; a++) begin : g_salu
@@ -359,12 +358,12 @@ module lgs_stage
           request_meta.ctrl.array == 1'(a));
 
     lgs_salu #(
-        .STAGE(STAGE),
         .ARRAY(a),
         .DEPTH(SALU_DEPTH)
     ) u_salu (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
+        .stage_i      (stage_i),
         .cfg_i        (cfg_i),
         .commit_i     (commit_i),
         .commit_busy_o(salu_busy[a]),
@@ -430,16 +429,15 @@ module lgs_stage
   logic                           cntmtr_ctl_rvalid;
   logic         [CtrlResultW-1:0] cntmtr_ctl_rdata;
   lgs_status_e                    cntmtr_ctl_status;
-  lgs_ecc_evt_t                   cntmtr_ecc;
+  lgs_ecc_evt_t                   cnt_ecc;
+  lgs_ecc_evt_t                   mtr_ecc;
   logic                           cntmtr_init_done;
 
   assign cntmtr_ctl_valid = is_scrub(
       request_meta.kind
   ) || (request_own && request_meta.ctrl.op inside {CtrlCntRead, CtrlMeterCfg, CtrlMeterRead});
 
-  lgs_cntmtr #(
-      .STAGE(STAGE)
-  ) u_cntmtr (
+  lgs_cntmtr u_cntmtr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_valid_i  (cntmtr_req.valid),
@@ -460,7 +458,8 @@ module lgs_stage
       .ctl_rvalid_o (cntmtr_ctl_rvalid),
       .ctl_rdata_o  (cntmtr_ctl_rdata),
       .ctl_status_o (cntmtr_ctl_status),
-      .ecc_evt_o    (cntmtr_ecc),
+      .cnt_ecc_evt_o(cnt_ecc),
+      .mtr_ecc_evt_o(mtr_ecc),
       .init_done_o  (cntmtr_init_done)
   );
 
@@ -472,7 +471,7 @@ module lgs_stage
   lgs_status_e                   ctrl_status;
 
   assign merge_meta = meta[MergeCycle];
-  assign merge_own  = is_own(merge_meta.kind, merge_meta.ctrl.stage);
+  assign merge_own  = is_own(merge_meta.kind, merge_meta.ctrl.stage, stage_i);
 
   always_comb begin
     ctrl_result = '0;
@@ -522,12 +521,12 @@ module lgs_stage
 
   assign slot_o = {out_meta_q, out_phv_q};
 
-  // ecc events, commit and sweep
+  // ecc events in source order, commit and sweep
   lgs_stage_ecc u_ecc (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .evt_i ({cntmtr_ecc, salu_ecc, action_ecc, exact_ecc}),
-      .evt_o (ecc_evt_o)
+      .evt_i ({mtr_ecc, cnt_ecc, salu_ecc, action_ecc, exact_ecc}),
+      .sum_o (ecc_sum_o)
   );
 
   assign commit_busy_o = action_busy || (|salu_busy);

@@ -7,63 +7,56 @@ module lgs_stage_ecc
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  lgs_ecc_evt_t [EccSources-1:0] evt_i,
-    output lgs_ecc_evt_t                  evt_o
+    output lgs_ecc_sum_t                  sum_o
 );
 
-  localparam int unsigned EventW = $bits(lgs_ecc_evt_t) - 1;
-  localparam int unsigned SourceW = $clog2(EccSources);
+  logic         [EccSources-1:0] valid;
+  logic         [EccSources-1:0] sbe;
+  logic         [EccSources-1:0] dbe;
+  lgs_ecc_sum_t                  sum_d;
 
-  logic [EccSources-1:0]             full;
-  logic [EccSources-1:0]             empty;
-  logic [EccSources-1:0]             push;
-  logic [EccSources-1:0][EventW-1:0] head;
-  logic [EccSources-1:0]             grant;
-  logic [   SourceW-1:0]             grant_index;
+  function automatic lgs_ecc_unit_e source_unit(int unsigned source);
+    if (source < EccSrcAction) return EccExact;
+    if (source < EccSrcSalu) return EccAction;
+    if (source == EccSrcSalu) return EccSalu0;
+    if (source < EccSrcCounter) return EccSalu1;
+    if (source == EccSrcCounter) return EccCounter;
+    return EccMeter;
+  endfunction
 
-  // one queue per source
-  for (genvar s = 0; s < EccSources; s++) begin : g_queue
-    assign push[s] = evt_i[s].valid && !full[s];
+  for (genvar s = 0; s < EccSources; s++) begin : g_source
+    assign valid[s] = evt_i[s].valid;
+    assign sbe[s]   = evt_i[s].valid && !evt_i[s].dbe;
+    assign dbe[s]   = evt_i[s].valid && evt_i[s].dbe;
 
-    // only full and empty are needed, not the count
-    /* verilator lint_off PINCONNECTEMPTY */
-    lgs_fifo #(
-        .WIDTH(EventW),
-        .DEPTH(EccQueueDepth)
-    ) u_queue (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (push[s]),
-        .wdata_i(evt_i[s][EventW-1:0]),
-        .full_o (full[s]),
-        .pop_i  (grant[s]),
-        .rdata_o(head[s]),
-        .empty_o(empty[s]),
-        .count_o()
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
+    `LGS_ASSERT(SourceUnit_A, evt_i[s].valid |-> evt_i[s].unit == source_unit(s), clk_i, !rst_ni)
   end
 
-  // one event per cycle
-  lgs_rr_arb #(
-      .N(EccSources)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (~empty),
-      .advance_i(1'b1),
-      .gnt_o    (grant),
-      .gnt_idx_o(grant_index)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evt_o <= '0;
-    end else begin
-      evt_o <= {!(&empty), head[grant_index]};
+  // counts, and the location of the highest source with a double-bit error
+  always_comb begin
+    sum_d     = '0;
+    sum_d.sbe = EccCountW'($countones(sbe));
+    sum_d.dbe = EccCountW'($countones(dbe));
+    for (int unsigned s = 0; s < EccSources; s++) begin
+      if (dbe[s]) begin
+        sum_d.dbe_valid = 1'b1;
+        sum_d.dbe_unit  = evt_i[s].unit;
+        sum_d.dbe_index = evt_i[s].index;
+      end
     end
   end
 
-  `LGS_ASSERT(GrantQueued_A, (grant & empty) == '0, clk_i, !rst_ni)
-  `LGS_COVER(EventLost_C, (evt_i[0].valid && full[0]), clk_i, !rst_ni)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_o <= '0;
+    end else begin
+      sum_o <= sum_d;
+    end
+  end
+
+  `LGS_ASSERT_INIT(CountFits_A, EccSources < (1 << EccCountW))
+  `LGS_ASSERT_KNOWN(ValidKnown_A, valid, clk_i, !rst_ni)
+  `LGS_COVER(SeveralSources_C, $countones(valid) > 1, clk_i, !rst_ni)
+  `LGS_COVER(SeveralDbe_C, $countones(dbe) > 1, clk_i, !rst_ni)
 
 endmodule

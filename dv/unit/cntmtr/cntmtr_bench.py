@@ -20,6 +20,7 @@ METERS = 512
 CTRL_OPS = {"cnt_read": 3, "mtr_cfg": 4, "mtr_read": 6, "scrub": 7}
 ST_OK, ST_ECC = 0, 10
 UNIT_COUNTER, UNIT_METER = 4, 5
+EVT_PORTS = ("cnt_ecc_evt_o", "mtr_ecc_evt_o")
 HALF_W = 64
 HALF_CODE_W = code_width(HALF_W)
 MTR_W = 257
@@ -48,7 +49,6 @@ class CntMtrBench:
         self.cycle_limit = cycle_limit
         self.expect = {}
         self.raw_events = {}
-        self.hold = None
         self.colors = []
         self.results = []
         self.events = []
@@ -85,7 +85,8 @@ class CntMtrBench:
         await FallingEdge(dut.clk_i)
         for name in ["color_valid_o", "ctl_rvalid_o", "init_done_o"]:
             assert int(getattr(dut, name).value) == 0, f"{name} set in reset"
-        assert not int(dut.ecc_evt_o.value) >> 20 & 1, "ecc event in reset"
+        for port in EVT_PORTS:
+            assert not int(getattr(dut, port).value) >> 20 & 1, f"{port} set in reset"
         if fill is not None:
             for i in range(COUNTERS):
                 dut.u_cnt.u_ram.mem_q[i].value = fill(2 * HALF_CODE_W)
@@ -99,13 +100,13 @@ class CntMtrBench:
             waited += 1
             assert not int(dut.color_valid_o.value) and not int(dut.ctl_rvalid_o.value), \
                 "output during the sweep"
-            assert not int(dut.ecc_evt_o.value) >> 20 & 1, "ecc event during the sweep"
+            for port in EVT_PORTS:
+                assert not int(getattr(dut, port).value) >> 20 & 1, f"{port} set during the sweep"
             assert waited <= COUNTERS + 16, "init_done_o not raised after the sweep"
         self.cnt = Counters()
         self.mtr = Meters()
         self.expect = {}
         self.raw_events = {}
-        self.hold = None
         self.colors = []
         self.results = []
 
@@ -171,20 +172,6 @@ class CntMtrBench:
         assert self.cycle < self.cycle_limit, "cycle watchdog expired"
         self._check(self.cycle)
 
-    def _merged_event(self, sample):
-        """Event port value at sample, from the raw events of the cycle before."""
-        cnt_evt, mtr_evt = self.raw_events.pop(sample - 1, (None, None))
-        cnt_evt = ecc_event(cnt_evt, UNIT_COUNTER) if cnt_evt else None
-        mtr_evt = ecc_event(mtr_evt, UNIT_METER) if mtr_evt else None
-        if cnt_evt:
-            if mtr_evt:
-                self.hold = mtr_evt
-            return cnt_evt
-        if self.hold:
-            out, self.hold = self.hold, mtr_evt
-            return out
-        return mtr_evt
-
     def _check(self, sample):
         dut = self.dut
         exp = self.expect.pop(sample, {})
@@ -201,13 +188,15 @@ class CntMtrBench:
             assert got == exp["ctl"], f"cycle {sample}: control result {got[0]:#x}/{got[1]}, " \
                                       f"model {exp['ctl'][0]:#x}/{exp['ctl'][1]}"
             self.results.append(got)
-        want = self._merged_event(sample) or 0
-        evt = int(dut.ecc_evt_o.value)
-        if want:
-            assert evt == want, f"cycle {sample}: ecc event {evt:#x}, model {want:#x}"
-            self.events.append(evt)
-        else:
-            assert not evt >> 20 & 1, f"cycle {sample}: unexpected ecc event {evt:#x}"
+        raw = self.raw_events.pop(sample, (None, None))
+        for port, evt_raw, unit in zip(EVT_PORTS, raw, (UNIT_COUNTER, UNIT_METER)):
+            want = ecc_event(evt_raw, unit) if evt_raw else 0
+            evt = int(getattr(dut, port).value)
+            if want:
+                assert evt == want, f"cycle {sample}: {port} {evt:#x}, model {want:#x}"
+                self.events.append(evt)
+            else:
+                assert not evt >> 20 & 1, f"cycle {sample}: unexpected {port} {evt:#x}"
 
     async def idle(self, n=1, advance=1):
         for _ in range(n):

@@ -219,7 +219,7 @@ async def double_bit_errors_block_writes(dut):
 
 @cocotb.test()
 async def scrub_corrects_single_bits(dut):
-    """Scrubs and packets repair single-bit errors in both RAMs, and events of one cycle queue."""
+    """Scrubs and packets repair single-bit errors in both RAMs, each RAM on its own event port."""
     bench = await bench_up(dut, 9)
     rng = bench.rng
     for index in range(8):

@@ -21,5 +21,4 @@ def test_cntmtr():
         test_module="tb_cntmtr",
         test_dir=HERE,
         build_name="cntmtr",
-        parameters={"STAGE": 1},
     )

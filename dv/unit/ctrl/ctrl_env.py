@@ -144,7 +144,15 @@ TBL_RSP = Struct(("valid", 1), ("status", 4), ("moves", 4))
 RX_EVT = Struct(("valid", 1), ("reason", 3))
 PERR_EVT = Struct(("valid", 1), ("perr", 3), ("policy", 2))
 TX_EVT = Struct(("valid", 1), ("port", 2), ("reason", 2))
-ECC_EVT = Struct(("valid", 1), ("dbe", 1), ("unit", 3), ("index", 16))
+ECC_SUM = Struct(("sbe", 4), ("dbe", 4), ("dbe_valid", 1), ("dbe_unit", 3), ("dbe_index", 16))
+ECC_COUNT_MAX = 15
+
+
+def ecc_sum(stage=0, sbe=0, dbe=0, unit=0, index=0):
+    """One stage's ECC summary of a cycle, placed at its position in the input word."""
+    word = ECC_SUM.pack(sbe=sbe, dbe=dbe, dbe_valid=int(dbe > 0), dbe_unit=unit if dbe else 0,
+                        dbe_index=index if dbe else 0)
+    return word << (ECC_SUM.width * stage)
 
 
 def desc(opcode, tag=0, stage=0, count=0, index=0, array=0, clear=0, target=0, imm_lo=0, imm_hi=0,
@@ -292,7 +300,7 @@ class Env:
         d.rx_drop_evt.value = 0
         d.perr_evt.value = 0
         d.tx_drop_evt.value = 0
-        d.ecc_evt.value = 0
+        d.ecc_sum.value = 0
 
     async def start(self, sweep=25, raw_axi=False):
         d = self.dut
@@ -395,7 +403,7 @@ class Env:
             d.rx_drop_evt.value = evt.get("rx", 0)
             d.perr_evt.value = evt.get("perr", 0)
             d.tx_drop_evt.value = evt.get("tx", 0)
-            d.ecc_evt.value = evt.get("ecc", 0)
+            d.ecc_sum.value = evt.get("ecc", 0)
 
             await ReadOnly()
 

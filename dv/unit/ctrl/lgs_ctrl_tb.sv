@@ -55,7 +55,7 @@ module lgs_ctrl_tb
     input logic [NumPorts*$bits(lgs_rx_drop_evt_t)-1:0] rx_drop_evt,
     input logic [            $bits(lgs_perr_evt_t)-1:0] perr_evt,
     input logic [NumPorts*$bits(lgs_tx_drop_evt_t)-1:0] tx_drop_evt,
-    input logic [  NUM_STAGES*$bits(lgs_ecc_evt_t)-1:0] ecc_evt
+    input logic [  NUM_STAGES*$bits(lgs_ecc_sum_t)-1:0] ecc_sum
 );
 
   lgs_ctrl #(
@@ -107,7 +107,7 @@ module lgs_ctrl_tb
       .rx_drop_evt_i   (rx_drop_evt),
       .perr_evt_i      (perr_evt),
       .tx_drop_evt_i   (tx_drop_evt),
-      .ecc_evt_i       (ecc_evt)
+      .ecc_sum_i       (ecc_sum)
   );
 
 endmodule

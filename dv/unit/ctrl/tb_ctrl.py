@@ -4,14 +4,14 @@ from cocotb.triggers import ReadOnly, RisingEdge, with_timeout
 from ctrl_env import (
     ARG_SLOTS, BUILD, CFG_TARGETS, CMD_CTRL, CMD_DATA, CMD_LEVEL, CTRL_CNT_READ, CTRL_METER_CFG,
     CTRL_METER_READ, CTRL_REG_READ, CTRL_REG_WRITE, CTRL_SCRUB, CTRL_TCAM_WRITE, DECERR, ECC_DBE,
-    ECC_DBE_LOC, ECC_EVT, ECC_SBE, EPOCH, ID, ID_VALUE, INFLIGHT, IRQ_ENABLE, IRQ_STATUS,
+    ECC_COUNT_MAX, ECC_DBE_LOC, ECC_SBE, EPOCH, ID, ID_VALUE, INFLIGHT, IRQ_ENABLE, IRQ_STATUS,
     NUM_COUNTERS, NUM_METERS, OKAY, OP_ARG, OP_CFG_WRITE, OP_COMMIT, OP_COUNTER_READ,
     OP_EXACT_DELETE, OP_EXACT_INSERT, OP_EXACT_SEED, OP_METER_CFG, OP_METER_READ, OP_REG_READ,
     OP_REG_WRITE, OP_TCAM_WRITE, OPCODES, PERIOD_NS, PERR, PERR_EVT, RSP_DATA0, RSP_POP,
     RSP_STATUS, RX_DROP, RX_EVT, SCRUB_INDEX, SCRUB_INTERVAL, SCRUB_WRAP, SLVERR, ST_ARG_ERROR,
     ST_BAD_ARRAY, ST_BAD_INDEX, ST_BAD_OPCODE, ST_BAD_STAGE, ST_BUSY, ST_DUP, ST_ECC_ERROR,
     ST_FULL, ST_LOCKED, ST_MISSING, ST_OK, ST_RESERVED, STATUS, TBL_DELETE, TBL_INSERT, TBL_SEED,
-    TX_DROP, TX_EVT, Env, arg_desc, desc, split_slots)
+    TX_DROP, TX_EVT, Env, arg_desc, desc, ecc_sum, split_slots)
 
 MASK32 = 0xFFFFFFFF
 
@@ -906,16 +906,15 @@ async def test_event_counters(dut):
                 evt["perr"] = PERR_EVT.pack(valid=1, perr=code, policy=rng.randrange(3))
             last_dbe = None
             for s in range(stages):
-                if rng.random() < 0.15:
-                    is_dbe = rng.random() < 0.3
+                if rng.random() < 0.3:
+                    n_sbe = rng.choice([0, 1, 1, 2, rng.randrange(ECC_COUNT_MAX + 1)])
+                    n_dbe = rng.choice([0, 0, 1, rng.randrange(ECC_COUNT_MAX + 1)])
                     unit, index = rng.randrange(6), rng.getrandbits(16)
-                    if is_dbe:
-                        dbe += 1
+                    sbe += n_sbe
+                    dbe += n_dbe
+                    if n_dbe:
                         last_dbe = (s, unit, index)
-                    else:
-                        sbe += 1
-                    ecc_word |= ECC_EVT.pack(valid=1, dbe=int(is_dbe), unit=unit,
-                                             index=index) << (ECC_EVT.width * s)
+                    ecc_word |= ecc_sum(s, n_sbe, n_dbe, unit, index)
             if last_dbe:
                 s, unit, index = last_dbe
                 loc = 1 << 31 | s << 24 | unit << 16 | index
@@ -947,15 +946,38 @@ async def test_event_counters(dut):
         assert await env.read_ok(ECC_SBE) == sbe
         assert await env.read_ok(ECC_DBE_LOC) == loc
 
-        # every stage in one cycle counts once each, the highest stage is recorded
+        # every stage at its largest counts in one cycle, the highest stage is recorded
+        assert await env.write(ECC_SBE, 0) == OKAY
         word = 0
         for s in range(stages):
-            word |= ECC_EVT.pack(valid=1, dbe=1, unit=s % 6, index=0x100 + s) << (ECC_EVT.width * s)
+            word |= ecc_sum(s, ECC_COUNT_MAX, ECC_COUNT_MAX, s % 6, 0x100 + s)
         env.drive_events([{"ecc": word}])
         await env.cycles(5)
-        assert await env.read_ok(ECC_DBE) == stages
+        assert await env.read_ok(ECC_SBE) == ECC_COUNT_MAX * stages
+        assert await env.read_ok(ECC_DBE) == ECC_COUNT_MAX * stages
         top = stages - 1
         assert await env.read_ok(ECC_DBE_LOC) == 1 << 31 | top << 24 | (top % 6) << 16 | 0x100 + top
+
+        # random counts from every stage in one cycle
+        for trial in range(20):
+            want_sbe = await env.read_ok(ECC_SBE)
+            want_dbe = await env.read_ok(ECC_DBE)
+            want_loc = await env.read_ok(ECC_DBE_LOC)
+            word = 0
+            for s in range(stages):
+                n_sbe = rng.randrange(ECC_COUNT_MAX + 1)
+                n_dbe = rng.choice([0, 1, rng.randrange(ECC_COUNT_MAX + 1)])
+                unit, index = rng.randrange(6), rng.getrandbits(16)
+                want_sbe += n_sbe
+                want_dbe += n_dbe
+                if n_dbe:
+                    want_loc = 1 << 31 | s << 24 | unit << 16 | index
+                word |= ecc_sum(s, n_sbe, n_dbe, unit, index)
+            env.drive_events([{"ecc": word}])
+            await env.cycles(5)
+            assert await env.read_ok(ECC_SBE) == want_sbe, trial
+            assert await env.read_ok(ECC_DBE) == want_dbe, trial
+            assert await env.read_ok(ECC_DBE_LOC) == want_loc, trial
 
     await run(dut, body, 100000)
 
@@ -974,9 +996,10 @@ async def test_counter_saturation(dut):
         assert await env.read_ok(RX_DROP) == MASK32 - 1
         assert await env.read_ok(ECC_SBE) == MASK32 - 2
 
+        # two events in every stage reach the limit whatever the stage count
         word = 0
         for s in range(env.stages):
-            word |= ECC_EVT.pack(valid=1, dbe=0, unit=1, index=s) << (ECC_EVT.width * s)
+            word |= ecc_sum(s, sbe=2)
         rx = RX_EVT.pack(valid=1, reason=0)
         env.drive_events([{"rx": rx, "ecc": word}, {"rx": rx}, {"rx": rx}])
         await env.cycles(6)
@@ -996,8 +1019,8 @@ async def test_counter_saturation(dut):
 async def test_interrupt(dut):
     async def body(env):
         d = env.dut
-        dbe = ECC_EVT.pack(valid=1, dbe=1, unit=2, index=9) << (ECC_EVT.width * 1)
-        sbe = ECC_EVT.pack(valid=1, dbe=0, unit=2, index=9)
+        dbe = ecc_sum(1, dbe=1, unit=2, index=9)
+        sbe = ecc_sum(0, sbe=1)
 
         env.drive_events([{"ecc": sbe}])
         await env.cycles(10)

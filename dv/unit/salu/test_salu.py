@@ -23,5 +23,5 @@ def test_salu(depth, array, monkeypatch):
         test_module="tb_salu",
         test_dir=HERE,
         build_name=f"salu_{depth}_{array}",
-        parameters={"DEPTH": depth, "ARRAY": array, "STAGE": 2},
+        parameters={"DEPTH": depth, "ARRAY": array},
     )

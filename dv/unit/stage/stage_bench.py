@@ -45,12 +45,13 @@ class Layout:
 CTRL = Layout(("stage", 4), ("op", 4), ("array", 1), ("clear", 1), ("index", 16), ("status", 4))
 META = Layout(("kind", 3), ("epoch", 1), ("port", 2), ("hdr_valid", 64), ("perr", 3),
               ("payload_off", 9), ("frame_len", 14), ("buf_ptr", 9), ("ts_ingress", 32),
-              ("ts_pipe", 32), ("csum", 36), ("ctrl", CTRL.width))
+              ("ts_pipe", 32), ("csum", 72), ("ctrl", CTRL.width))
 CFG = Layout(("valid", 1), ("stage", 4), ("target", 5), ("index", 16), ("chunk", 5),
              ("last", 1), ("data", 96))
 TBL_REQ = Layout(("op", 2), ("key", 128), ("action", 8), ("data", 32))
 TBL_RSP = Layout(("valid", 1), ("status", 4), ("moves", 4))
-ECC = Layout(("valid", 1), ("dbe", 1), ("unit", 3), ("index", 16))
+ECC_SUM = Layout(("sbe", 4), ("dbe", 4), ("dbe_valid", 1), ("dbe_unit", 3), ("dbe_index", 16))
+ST_ECC_ERROR = 10
 
 
 def slot_value(meta, phv):
@@ -72,6 +73,7 @@ class StageBench:
 
     async def start(self, watchdog_cycles):
         dut = self.dut
+        dut.stage_i.value = self.stage
         dut.slot_i.value = 0
         dut.cfg_i.value = 0
         dut.commit_i.value = 0
@@ -100,10 +102,19 @@ class StageBench:
         self.cycle_count += 1
         assert self.cycle_count < self.watchdog_cycles, "cycle watchdog expired"
         self.outputs[self.cycle_count] = int(dut.slot_o.value)
-        evt = ECC.unpack(int(dut.ecc_evt_o.value))
-        if evt["valid"]:
-            self.ecc_events.append(evt)
+        ecc = ECC_SUM.unpack(int(dut.ecc_sum_o.value))
+        if ecc["sbe"] or ecc["dbe"]:
+            self.ecc_events.append(dict(ecc, cycle=self.cycle_count))
         return self.cycle_count
+
+    # ecc summaries of the cycles with events
+
+    def ecc_totals(self):
+        """Corrected and uncorrectable events counted since the list was cleared."""
+        return (sum(e["sbe"] for e in self.ecc_events), sum(e["dbe"] for e in self.ecc_events))
+
+    def dbe_locations(self):
+        return [(e["dbe_unit"], e["dbe_index"]) for e in self.ecc_events if e["dbe_valid"]]
 
     async def idle(self, cycles):
         for _ in range(cycles):

@@ -24,6 +24,7 @@ CNTMTR_LSB = 2144
  ALU_MIN, ALU_MAX) = range(12)
 SRC_CONTAINER, SRC_ACTION_DATA, SRC_IMMEDIATE, SRC_HASH0, SRC_HASH1 = range(5)
 IDX_HASH0, IDX_HASH1, IDX_CONTAINER, IDX_ACTION_DATA = range(4)
+ECC_EXACT, ECC_ACTION, ECC_SALU0, ECC_SALU1, ECC_COUNTER, ECC_METER = range(6)
 
 
 def field(value, lsb, width):
@@ -94,6 +95,22 @@ def hashes(key, mask, seed0, seed1):
 def exact_pair(key, seed_a, seed_b):
     exact = bytes(key[:16])
     return zlib.crc32(exact, seed_a), zlib.crc32(exact[::-1], seed_b)
+
+
+def exact_slots(key, seed_a, seed_b, depth):
+    """Slot index of the key in exact ways 0 to 3."""
+    crc_a, crc_b = exact_pair(key, seed_a, seed_b)
+    fields = [crc_a, crc_a >> 12, crc_b, crc_b >> 12]
+    return [f & 0xFFF & (depth - 1) for f in fields]
+
+
+def ecc_source(unit, index):
+    """Source number of an event within its stage, in the order of the stage manual."""
+    if unit == ECC_EXACT:
+        return 0
+    if unit == ECC_ACTION:
+        return 8 + (index >> 8)
+    return {ECC_SALU0: 11, ECC_SALU1: 12, ECC_COUNTER: 13, ECC_METER: 14}[unit]
 
 
 def exact_key(key):

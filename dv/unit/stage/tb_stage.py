@@ -8,7 +8,8 @@ import stage_ref as ref
 from stage_bench import (CFG_ACTION, CFG_HASH, CFG_POLICY, CFG_SALU, CFG_XBAR, CTRL, CTRL_CNT_READ,
                          CTRL_METER_CFG, CTRL_METER_READ, CTRL_NOP, CTRL_REG_READ, CTRL_REG_WRITE,
                          CTRL_TCAM_WRITE, OUT_OFFSET, SLOT_CTRL, SLOT_DROP, SLOT_NONE, SLOT_PKT,
-                         SLOT_PUNT, SLOT_SCRUB, ST_BAD_OPCODE, ST_OK, TBL_INSERT, TBL_SEED,
+                         SLOT_PUNT, SLOT_SCRUB, ST_BAD_OPCODE, ST_ECC_ERROR, ST_OK, TBL_INSERT,
+                         TBL_SEED,
                          StageBench, slot_value, split_slot)
 
 SALU_DEPTH = int(os.environ.get("STAGE_SALU_DEPTH", "256"))
@@ -47,6 +48,7 @@ class Model:
         self.shadow = Config()
         self.banks = [Config(), Config()]
         self.exact = {}
+        self.exact_place = {}
         self.seed_a = self.seed_b = 0
         self.tcam = {}
         self.regs = [{}, {}]
@@ -55,11 +57,30 @@ class Model:
         self.sources = {}
         self.word_override = {}
         self.exact_dbe = set()
+        # planted ecc errors, "sbe" or "dbe", by ("exact", way, slot), ("action", copy, word),
+        # ("salu", array, index), ("cnt", index) or ("mtr", index)
+        self.errors = {}
+        self.ecc = [0, 0]
+        self.dbe_seen = []
+
+    def read(self, where, unit, index, fixes=True):
+        """A RAM read: report a planted error, and drop a single-bit one that is written back."""
+        err = self.errors.get(where)
+        if err is None:
+            return None
+        self.ecc[err == "dbe"] += 1
+        if err == "dbe":
+            self.dbe_seen.append((unit, index))
+        elif fixes:
+            del self.errors[where]
+        return err
 
     def commit(self, bank):
         self.banks[bank] = copy.deepcopy(self.shadow)
 
     def salu(self, array, prog, index, opnd):
+        if self.read(("salu", array, index), ref.ECC_SALU0 + array, index) == "dbe":
+            return 0
         old = self.regs[array].get(index, 0)
         lo, hi = old & ref.M32, old >> 32
         if prog == 0:
@@ -80,11 +101,24 @@ class Model:
         dbe = ref.exact_key(key) in self.exact_dbe
         if dbe:
             exact = None
+        # the lookup reads the four candidate slots, and a clean hit wins
+        slots = ref.exact_slots(key, self.seed_a, self.seed_b, EXACT_DEPTH)
+        for way, slot in enumerate(slots):
+            err = self.read(("exact", way, slot), ref.ECC_EXACT, slot | way << 12, fixes=False)
+            if err == "dbe":
+                dbe = True
+                if self.exact_place.get(ref.exact_key(key)) == (way, slot):
+                    exact = None
+        dbe = dbe and exact is None
         tcam = ref.tcam_lookup(self.tcam, ref.tcam_key(key))
         action, data = ref.resolve(cfg.policy, exact, dbe, tcam)
         source = (exact is not None, tcam is not None, dbe)
         self.sources[source] = self.sources.get(source, 0) + 1
         word = self.word_override.get((meta["epoch"], action), cfg.words.get(action, 0))
+        bank_copy = 1 + meta["epoch"]
+        if self.read(("action", bank_copy, action), ref.ECC_ACTION, action | bank_copy << 8,
+                     fixes=False) == "dbe":
+            word = cfg.words.get(ref.field(cfg.policy, 72, 8), 0)
         out = ref.apply_ops(ref.field(word, 0, 1920), phv, data, hash0, hash1)
         meta = dict(meta)
         meta["hdr_valid"] = ref.apply_header_masks(meta.get("hdr_valid", 0), word)
@@ -102,8 +136,12 @@ class Model:
         cm = ref.field(word, ref.CNTMTR_LSB, 64)
         if cm & 1:
             index = ref.index_value(ref.field(cm, 1, 15), phv, data, hash0, hash1, COUNTERS)
-            packets, nbytes = self.counters.get(index, (0, 0))
-            self.counters[index] = (packets + 1, nbytes + meta.get("frame_len", 0))
+            if self.read(("cnt", index), ref.ECC_COUNTER, index) != "dbe":
+                packets, nbytes = self.counters.get(index, (0, 0))
+                self.counters[index] = (packets + 1, nbytes + meta.get("frame_len", 0))
+        if ref.field(cm, 16, 1):
+            index = ref.index_value(ref.field(cm, 17, 15), phv, data, hash0, hash1, METERS)
+            self.read(("mtr", index), ref.ECC_METER, index)
         if ref.field(cm, 16, 1) and ref.field(cm, 40, 1):
             # meters are never configured with a rate here, so every packet is red
             writes.append((ref.field(cm, 41, 8), RED))
@@ -123,17 +161,24 @@ class Model:
         if op == CTRL_TCAM_WRITE:
             self.tcam[ctrl["index"] % TCAM_ENTRIES] = operand & ((1 << 169) - 1)
         elif op in (CTRL_REG_READ, CTRL_REG_WRITE):
-            regs = self.regs[ctrl["array"]]
+            array = ctrl["array"]
+            regs = self.regs[array]
             index = ctrl["index"] % SALU_DEPTH
             result = regs.get(index, 0)
+            if self.read(("salu", array, index), ref.ECC_SALU0 + array, index) == "dbe":
+                status, result = ST_ECC_ERROR, 0
             if op == CTRL_REG_WRITE:
                 regs[index] = operand & (2**64 - 1)
+                self.errors.pop(("salu", array, index), None)
         elif op == CTRL_CNT_READ:
             index = ctrl["index"] % COUNTERS
             packets, nbytes = self.counters.get(index, (0, 0))
             result = packets | nbytes << 64
+            if self.read(("cnt", index), ref.ECC_COUNTER, index) == "dbe":
+                status, result = ST_ECC_ERROR, 0
             if ctrl["clear"]:
                 self.counters[index] = (0, 0)
+                self.errors.pop(("cnt", index), None)
         elif op in (CTRL_METER_CFG, CTRL_METER_READ):
             # only zero meter settings are used, so buckets read as zero
             result = 0
@@ -145,9 +190,26 @@ class Model:
             phv = ref.cnt_write(phv, W(8 + i), ref.field(result, 32 * i, 32))
         return meta, phv
 
+    def scrub(self, index):
+        """A scrub slot reads one index of every ECC-protected RAM."""
+        slot = index % EXACT_DEPTH
+        for way in range(4):
+            self.read(("exact", way, slot), ref.ECC_EXACT, slot | way << 12)
+        word = index % 256
+        for bank_copy in range(3):
+            self.read(("action", bank_copy, word), ref.ECC_ACTION, word | bank_copy << 8,
+                      fixes=False)
+        for array in range(2):
+            self.read(("salu", array, index % SALU_DEPTH), ref.ECC_SALU0 + array,
+                      index % SALU_DEPTH)
+        self.read(("cnt", index % COUNTERS), ref.ECC_COUNTER, index % COUNTERS)
+        self.read(("mtr", index % METERS), ref.ECC_METER, index % METERS)
+
     def expect(self, meta, phv, stage):
         if meta["kind"] == SLOT_PKT:
             return self.packet(meta, phv)
+        if meta["kind"] == SLOT_SCRUB:
+            self.scrub(CTRL.unpack(meta.get("ctrl", 0))["index"])
         return self.control(meta, phv, stage)
 
 
@@ -197,6 +259,27 @@ class Env:
         assert rsp["status"] == ST_OK, rsp
         self.model.exact[key] = (action, data)
 
+    def locate_keys(self):
+        """Find the way and slot of every installed key, which moves may have changed."""
+        self.model.exact_place = {}
+        for key in self.model.exact:
+            key_bytes = list(key.to_bytes(16, "little"))
+            slots = ref.exact_slots(key_bytes, self.model.seed_a, self.model.seed_b, EXACT_DEPTH)
+            for way, slot in enumerate(slots):
+                word = int(ram_word(self.dut, ("exact", way, slot)).value)
+                if ref.field(word, 168, 1) and ref.field(word, 40, 128) == key:
+                    self.model.exact_place[key] = (way, slot)
+
+    def plant(self, where, err, rng):
+        """Flip one stored bit for a corrected error, or bits 0 and 1 for an uncorrectable one."""
+        assert where not in self.model.errors, where
+        word = ram_word(self.dut, where)
+        value = int(word.value)
+        for bit in ([0, 1] if err == "dbe" else [rng.randrange(64)]):
+            value ^= 1 << bit
+        word.value = value
+        self.model.errors[where] = err
+
     async def run(self, slots, gap=0):
         """Send slots, compute the model in the same order and compare every output."""
         cycles = await self.bench.send(slots, gap)
@@ -214,6 +297,20 @@ class Env:
                 errors.append(f"slot {n} kind {want_meta['kind']} phv bits {bits[:10]}")
         assert not errors, "; ".join(errors[:6])
         return got
+
+
+def ram_word(dut, where):
+    """Stored word of an ECC-protected RAM, through the simulation backdoor."""
+    ram, *at = where
+    if ram == "exact":
+        return dut.u_exact.g_way[at[0]].u_ram.mem_q[at[1]]
+    if ram == "action":
+        return dut.u_action.u_mem.g_copy[at[0]].u_ram.mem_q[at[1]]
+    if ram == "salu":
+        return dut.g_salu[at[0]].u_salu.u_ram.mem_q[at[1]]
+    if ram == "cnt":
+        return dut.u_cntmtr.u_cnt.u_ram.mem_q[at[0]]
+    return dut.u_cntmtr.u_mtr.u_ram.mem_q[at[0]]
 
 
 def random_phv(rng):
@@ -541,7 +638,7 @@ async def action_ram_errors(dut):
     env.bench.ecc_events.clear()
     await env.run([env.bench.packet(random_phv(rng)) for _ in range(10)])
     await env.bench.idle(8)
-    assert [(e["dbe"], e["unit"], e["index"]) for e in env.bench.ecc_events] == [(0, 1, 0x107)] * 10
+    assert env.bench.ecc_totals() == (10, 0), env.bench.ecc_events
 
     # double-bit error in one segment: the bank's error word with the resolved data
     flip(bank0, 7, [60 + 30])
@@ -549,7 +646,8 @@ async def action_ram_errors(dut):
     env.bench.ecc_events.clear()
     await env.run([env.bench.packet(random_phv(rng)) for _ in range(10)])
     await env.bench.idle(8)
-    assert [(e["dbe"], e["unit"], e["index"]) for e in env.bench.ecc_events] == [(1, 1, 0x107)] * 10
+    assert env.bench.ecc_totals() == (0, 10), env.bench.ecc_events
+    assert env.bench.dbe_locations() == [(ref.ECC_ACTION, 0x107)] * 10
     bank0[7].value = clean
     env.model.word_override.clear()
 
@@ -561,8 +659,7 @@ async def action_ram_errors(dut):
     env.bench.ecc_events.clear()
     await env.run([env.bench.ctrl(CTRL_NOP, index=7, kind=SLOT_SCRUB)])
     await env.bench.idle(8)
-    events = sorted((e["dbe"], e["unit"], e["index"]) for e in env.bench.ecc_events)
-    assert events == [(0, 1, 0x007), (0, 1, 0x207)], events
+    assert env.bench.ecc_totals() == (2, 0), env.bench.ecc_events
     assert int(shadow[7].value) == shadow_clean
     assert int(bank1[7].value) != bank1_clean
     await env.run([env.bench.ctrl(CTRL_NOP, index=7 + 256, kind=SLOT_SCRUB)])
@@ -601,8 +698,8 @@ async def scrub_writeback_yields_to_firmware(dut):
         env.model.shadow.words[3] = new_word
         await env.bench.idle(20)
         # the scrub read sees the corrupted word unless the new one was written before it
-        seen = [(e["dbe"], e["index"]) for e in env.bench.ecc_events]
-        assert seen == ([(0, 0x003)] if delay >= 6 else []), (delay, seen)
+        seen = env.bench.ecc_totals()
+        assert seen == ((1, 0) if delay >= 6 else (0, 0)), (delay, seen)
         await env.commit(1)
         await env.run([env.bench.packet(random_phv(rng), epoch=1)])
 
@@ -647,7 +744,7 @@ async def exact_error_gives_error_action(dut):
     await env.bench.idle(10)
     assert env.model.sources.get((False, False, True)) == 5
     assert env.model.sources.get((False, True, True)) == 2
-    assert any(e["dbe"] and e["unit"] == 0 for e in env.bench.ecc_events)
+    assert any(unit == ref.ECC_EXACT for unit, _ in env.bench.dbe_locations())
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
@@ -670,14 +767,13 @@ async def scrub_skips_copies_under_load(dut):
     await env.run(scrubs)
     await env.bench.idle(10)
     # the scrub read and the two packets that read before its write-back land
-    assert [(e["dbe"], e["index"]) for e in env.bench.ecc_events] == [(0, 0x104)] * 3, \
-        env.bench.ecc_events
+    assert env.bench.ecc_totals() == (3, 0), env.bench.ecc_events
     while int(dut.commit_busy_o.value):
         await env.bench.cycle()
     env.bench.ecc_events.clear()
     await env.run([env.bench.ctrl(CTRL_NOP, index=4, kind=SLOT_SCRUB)])
     await env.bench.idle(10)
-    assert sorted(e["index"] for e in env.bench.ecc_events) == [0x004, 0x204]
+    assert env.bench.ecc_totals() == (2, 0), env.bench.ecc_events
 
 
 def random_cnt(rng):
@@ -796,3 +892,139 @@ async def counters_and_meter_color(dut):
     slots.append(env.bench.ctrl(CTRL_METER_CFG, index=9, operand=0))
     slots.append(env.bench.ctrl(CTRL_METER_READ, index=9))
     await env.run(slots)
+
+
+def stateful_word(index):
+    """Marker, both stateful arrays, a counter and a meter, all indexed from the PHV."""
+    return marker_word(index) | ref.action_word(
+        salu=(ref.salu_ctl(0, ref.index_sel(ref.IDX_CONTAINER, B(9)), opnd0=W(20), out_dst=W(30)),
+              ref.salu_ctl(1, ref.index_sel(ref.IDX_CONTAINER, B(10)), opnd1=W(21),
+                           out_dst=W(31))),
+        cntmtr=ref.cntmtr_ctl(cnt_index=ref.index_sel(ref.IDX_CONTAINER, H(11)),
+                              mtr_index=ref.index_sel(ref.IDX_CONTAINER, H(12)),
+                              color_src=B(13), color_dst=B(40)))
+
+
+@cocotb.test(timeout_time=TIMEOUT_US * 2, timeout_unit="us")
+async def ecc_events_of_every_source_counted(dut):
+    """Errors planted in every RAM are all counted, also when sources report in one cycle."""
+    rng = random.Random(34)
+    env = Env(dut)
+    await env.start()
+    await env.programs()
+    await env.seeds(rng.getrandbits(32), rng.getrandbits(32))
+    await env.xbar(list(range(192, 192 + 24)) + [0] * 40)
+    for index in range(1, 9):
+        await env.word(index, stateful_word(index))
+    await env.word(9, marker_word(9))
+    await env.policy(default_action=1, default_data=rng.getrandbits(32), error_action=9,
+                     error_data=0x99)
+    await env.commit(0)
+    keys = [rng.getrandbits(128) for _ in range(10)]
+    for key in keys:
+        await env.insert(key, rng.randrange(2, 9), rng.getrandbits(32))
+    env.locate_keys()
+    model = env.model
+
+    def candidates(key):
+        slots = ref.exact_slots(list(key.to_bytes(16, "little")), model.seed_a, model.seed_b,
+                                EXACT_DEPTH)
+        return {("exact", way, slot) for way, slot in enumerate(slots)}
+
+    # exact errors in the slots of four keys, chosen so that no lookup reads two of them
+    placed = [k for k in keys if k in model.exact_place]
+    planted_exact = []
+    for key in rng.sample(placed, len(placed)):
+        where = ("exact", *model.exact_place[key])
+        if all(len(candidates(k) & set(planted_exact + [where])) <= 1 for k in keys):
+            planted_exact.append(where)
+        if len(planted_exact) == 4:
+            break
+    for n, where in enumerate(planted_exact):
+        env.plant(where, "dbe" if n % 2 else "sbe", rng)
+
+    # action words of bank 0 read by packets
+    env.plant(("action", 1, 3), "sbe", rng)
+    env.plant(("action", 1, 5), "dbe", rng)
+
+    # every packet has its own index in both arrays, the counters and the meters
+    base = 16
+    packets = 140
+    for p in range(packets):
+        for where in [("salu", 0, base + p), ("salu", 1, base + p), ("cnt", base + p),
+                      ("mtr", base + p)]:
+            r = rng.random()
+            if r < 0.15:
+                env.plant(where, "sbe", rng)
+            elif r < 0.25:
+                env.plant(where, "dbe", rng)
+
+    def packet(p, installed=0.7):
+        key = rng.choice(keys) if rng.random() < installed else None
+        while key is None or (key not in keys and candidates(key) & set(model.errors)):
+            key = rng.getrandbits(128)
+        phv = random_phv(rng)
+        key_bytes = key.to_bytes(16, "little")
+        for k in range(16):
+            phv = ref.cnt_write_bits(phv, W(k // 4), 24 - 8 * (k % 4), 8, key_bytes[k])
+        for cid in (B(9), B(10), H(11), H(12)):
+            phv = ref.cnt_write(phv, cid, base + p)
+        return env.bench.packet(phv, frame_len=rng.randrange(60, 9000))
+
+    env.bench.ecc_events.clear()
+    slots = []
+    for p in range(packets):
+        slots.append(packet(p))
+        if rng.random() < 0.2:
+            slots.append((dict(kind=rng.choice([SLOT_NONE, SLOT_DROP])), random_phv(rng)))
+    await env.run(slots)
+
+    # reads of planted and clean indices after the traffic
+    reads = []
+    for p in rng.sample(range(packets), 40):
+        reads.append(env.bench.ctrl(CTRL_REG_READ, index=base + p, array=rng.randrange(2)))
+        reads.append(env.bench.ctrl(CTRL_CNT_READ, index=base + p))
+    await env.run(reads)
+    await env.bench.idle(20)
+    assert env.bench.ecc_totals() == tuple(model.ecc), (env.bench.ecc_totals(), model.ecc)
+    assert min(model.ecc) >= 20, model.ecc
+    assert max(e["sbe"] + e["dbe"] for e in env.bench.ecc_events) >= 3, "no cycle with 3 events"
+    seen = list(model.dbe_seen)
+    for location in env.bench.dbe_locations():
+        assert location in seen, location
+        seen.remove(location)
+
+    # one packet whose arrays and counter report uncorrectable errors in the cycle of a
+    # corrected meter error: the counter, the highest of them, is recorded
+    index = 201
+    for where in [("salu", 0, index), ("salu", 1, index), ("cnt", index)]:
+        env.plant(where, "dbe", rng)
+    env.plant(("mtr", index), "sbe", rng)
+    base = index
+    env.bench.ecc_events.clear()
+    await env.run([packet(0, installed=0)])
+    await env.bench.idle(20)
+    assert [(e["sbe"], e["dbe"], e["dbe_unit"], e["dbe_index"]) for e in env.bench.ecc_events] \
+        == [(1, 3, ref.ECC_COUNTER, index)], env.bench.ecc_events
+
+    # a scrub slot reads every RAM at one index: the three action copies report together, and
+    # so do both arrays, the counters and the meters
+    index = next(i for i in range(210, 256)
+                 if not any(("exact", way, i % EXACT_DEPTH) in model.errors for way in range(4)))
+    plan = {("exact", 2, index % EXACT_DEPTH): "dbe", ("action", 0, index): "sbe",
+            ("action", 1, index): "dbe", ("action", 2, index): "dbe", ("salu", 0, index): "sbe",
+            ("salu", 1, index): "dbe", ("cnt", index): "sbe", ("mtr", index): "dbe"}
+    for where, err in plan.items():
+        env.plant(where, err, rng)
+    before = tuple(model.ecc)
+    env.bench.ecc_events.clear()
+    await env.run([env.bench.ctrl(CTRL_NOP, index=index, kind=SLOT_SCRUB)])
+    await env.bench.idle(40)
+    assert env.bench.ecc_totals() == (model.ecc[0] - before[0], model.ecc[1] - before[1]) == (3, 5)
+    locations = env.bench.dbe_locations()
+    assert (ref.ECC_ACTION, index | 2 << 8) in locations, locations
+    assert (ref.ECC_METER, index) in locations, locations
+    assert (ref.ECC_ACTION, index | 1 << 8) not in locations, locations
+    assert (ref.ECC_SALU1, index) not in locations, locations
+    assert set(locations) <= {(ref.ECC_ACTION, index | 2 << 8), (ref.ECC_METER, index),
+                              (ref.ECC_EXACT, index % EXACT_DEPTH | 2 << 12)}, locations

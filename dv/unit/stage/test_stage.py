@@ -6,16 +6,17 @@ import sim
 
 HERE = Path(__file__).resolve().parent
 
+# stage number on stage_i, and parameters
 BUILDS = {
-    "small": dict(STAGE=0, EXACT_DEPTH=256, TCAM_ENTRIES=16, SALU_DEPTH=256),
-    "default": dict(STAGE=3, EXACT_DEPTH=1024, TCAM_ENTRIES=128, SALU_DEPTH=4096),
+    "small": (0, dict(EXACT_DEPTH=256, TCAM_ENTRIES=16, SALU_DEPTH=256)),
+    "default": (3, dict(EXACT_DEPTH=1024, TCAM_ENTRIES=128, SALU_DEPTH=4096)),
 }
 
 
 @pytest.mark.parametrize("build", BUILDS)
 def test_stage(build, monkeypatch):
-    parameters = BUILDS[build]
-    monkeypatch.setenv("STAGE_NUMBER", str(parameters["STAGE"]))
+    stage, parameters = BUILDS[build]
+    monkeypatch.setenv("STAGE_NUMBER", str(stage))
     monkeypatch.setenv("STAGE_EXACT_DEPTH", str(parameters["EXACT_DEPTH"]))
     monkeypatch.setenv("STAGE_TCAM_ENTRIES", str(parameters["TCAM_ENTRIES"]))
     monkeypatch.setenv("STAGE_SALU_DEPTH", str(parameters["SALU_DEPTH"]))

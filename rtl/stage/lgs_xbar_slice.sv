@@ -1,0 +1,74 @@
+`include "lgs_assert.svh"
+
+module lgs_xbar_slice
+  import lgs_pkg::*;
+  import lgs_stage_pkg::*;
+(
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    wr_i,
+    input  logic [XbarEntryBytes-1:0][PhvByteW-1:0] wr_select_i,
+    input  logic                                    load_i,
+    input  logic                                    load_bank_i,
+    input  logic                                    epoch_i,
+    input  logic [      PhvBytes-1:0][         7:0] phv_bytes_i,
+    output logic [XbarEntryBytes-1:0][         7:0] key_o
+);
+
+  typedef lgs_phv_byte_t [XbarEntryBytes-1:0] select_t;
+
+  // shadow and two banks
+  select_t       select_shadow_q;
+  select_t [1:0] select_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_shadow_q <= '0;
+      select_bank_q   <= '0;
+    end else begin
+      if (wr_i) begin
+        select_shadow_q <= wr_select_i;
+      end
+      if (load_i) begin
+        select_bank_q[load_bank_i] <= select_shadow_q;
+      end
+    end
+  end
+
+  // byte select
+  // the select of a key byte is decoded once for all eight bits. Numbers from
+  // 448 up match no byte and give zero.
+  select_t select;
+  logic [XbarEntryBytes-1:0][7:0] key_d;
+
+  assign select = select_bank_q[epoch_i];
+
+  // bit b of every phv byte
+  logic [7:0][PhvBytes-1:0] phv_bits;
+
+  for (genvar n = 0; n < PhvBytes; n++) begin : g_column
+    for (genvar b = 0; b < 8; b++) begin : g_bit
+      assign phv_bits[b][n] = phv_bytes_i[n][b];
+    end
+  end
+
+  for (genvar i = 0; i < XbarEntryBytes; i++) begin : g_key
+    logic [PhvBytes-1:0] hot;
+
+    for (genvar n = 0; n < PhvBytes; n++) begin : g_hot
+      assign hot[n] = select[i] == PhvByteW'(n);
+    end
+
+    for (genvar b = 0; b < 8; b++) begin : g_bit
+      assign key_d[i][b] = |(hot & phv_bits[b]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    key_o <= key_d;
+  end
+
+  `LGS_ASSERT_INIT(SelectWidth_A, (1 << PhvByteW) >= PhvBytes)
+  `LGS_ASSERT_KNOWN(EpochKnown_A, epoch_i, clk_i, !rst_ni)
+
+endmodule
