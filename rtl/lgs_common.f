@@ -6,5 +6,6 @@ rtl/common/lgs_fifo.sv
 rtl/common/lgs_secded_enc.sv
 rtl/common/lgs_secded_dec.sv
 rtl/common/lgs_crc32.sv
+rtl/common/lgs_csum_region.sv
 rtl/common/lgs_rr_arb.sv
 rtl/common/lgs_rst_sync.sv

@@ -1,6 +1,7 @@
 -f rtl/lgs_common.f
 rtl/deparse/lgs_deparse_pkg.sv
 rtl/deparse/lgs_deparse_cfg.sv
+rtl/deparse/lgs_deparse_l4.sv
 rtl/deparse/lgs_deparse_csum.sv
 rtl/deparse/lgs_deparse_compact.sv
 rtl/deparse/lgs_deparse_build.sv

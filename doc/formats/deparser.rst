@@ -58,46 +58,72 @@ Checksums are applied to the image before compaction. They are computed from
 the image bytes whether or not those bytes are emitted, and a result written
 into an image byte that is not emitted has no effect.
 
+Checksums
+^^^^^^^^^
+
+The parser records up to two checksum levels in ``meta.csum``, the outer level
+(``CsumOuter``) and the inner level (``CsumInner``) of a tunnelled frame. Each
+level holds ``ip_kind``, ``ip_off``, ``l4_kind``, ``l4_off`` and ``l4_sum``,
+with offsets in image bytes. The deparser updates the checksums in three steps,
+each on the image as the previous step left it:
+
+1. the IPv4 header checksum of every level whose ``ip_kind`` is IpV4
+2. the L4 checksum of the inner level
+3. the L4 checksum of the outer level
+
+The outer L4 checksum therefore covers the new inner IPv4 header checksum and
+the new inner L4 checksum. A level with ``ip_kind`` IpNone has no IP step, and
+a level with ``l4_kind`` L4None has no L4 step.
+
+Every sum below is a 16-bit one's-complement sum (end-around carry) of
+big-endian 16-bit words. Image bytes past byte 255 count as zero.
+
 IPv4 header checksum
 ^^^^^^^^^^^^^^^^^^^^
 
-When ``meta.csum.ip_kind`` is IpV4, the IPv4 header starts at image byte
-``ip_off`` = ``meta.csum.ip_off`` and is 4 ``IHL`` bytes long, with ``IHL``
-taken from the low four bits of image byte ``ip_off``. Its checksum is
-regenerated as the one's complement of the one's-complement sum of the 16-bit
-words of the header, with the checksum bytes (``ip_off`` + 10 and ``ip_off`` +
-11) counted as zero. The result is written into those two bytes. Header bytes
-past image byte 255 count as zero. The header is emitted or not by its own
-header ids, so a checksum is sent only with an emitted IPv4 header.
+The IPv4 header of a level starts at image byte ``ip_off`` and is 4 ``IHL``
+bytes long, with ``IHL`` taken from the low four bits of image byte
+``ip_off``. Its checksum is the one's complement of the sum of the header
+words, with the checksum bytes ``ip_off`` + 10 and ``ip_off`` + 11 counted as
+zero, and it is written into those two bytes. Both levels are computed from
+the image as it reaches the deparser, and where the two headers overlap the
+inner result is written last. The header is emitted or not by its own header
+ids, so a checksum is sent only with an emitted IPv4 header.
 
 TCP and UDP checksums
 ^^^^^^^^^^^^^^^^^^^^^
 
-When ``meta.csum.l4_kind`` is L4Tcp or L4Udp, the L4 header starts at image
-byte ``l4_off`` = ``meta.csum.l4_off`` and its checksum ``HC`` is the 16-bit
-word at ``l4_off`` + 16 (TCP) or ``l4_off`` + 6 (UDP) of the image as it
-reaches the deparser, so a checksum written by an action is the one updated. The checksum is updated
-by RFC 1624 equation 3::
+The L4 header of a level starts at image byte ``l4_off``, and its checksum
+field ``HC`` is the word at ``F`` = ``l4_off`` + 16 (TCP) or ``l4_off`` + 6
+(UDP). The checksum is updated by RFC 1624 equation 3::
 
   HC' = ~(~HC + ~m + m')
 
-All additions are one's-complement (end-around carry) on 16 bits. ``m`` is
-``meta.csum.l4_sum``, the sum that the parser recorded over the covered fields
-of the incoming frame, and ``m'`` is the same sum over the covered fields of the
-image as it reaches the deparser. The covered fields are:
+``m`` is ``l4_sum`` of the level, which the parser computed over its output
+image, and ``m'`` is the same sum over the image as it now stands:
 
-- the IP source and destination addresses, 8 bytes at ``ip_off`` + 12 for IPv4
-  or 32 bytes at ``ip_off`` + 8 for IPv6, and only when ``ip_kind`` is not
-  IpNone
-- the L4 source and destination ports, 4 bytes at ``l4_off``
+- the address sum, over 8 bytes at ``ip_off`` + 12 for IPv4 or 32 bytes at
+  ``ip_off`` + 8 for IPv6, and zero for IpNone
+- the region sum ``R(l4_off, F)``
 
-Each covered field is summed as 16-bit words in network order from its own
-first byte, so an odd ``ip_off`` or ``l4_off`` is allowed. Changes to any other
-byte covered by the L4 checksum (the pseudo-header length or the L4 payload)
-are not reflected.
+The region sum ``R(start, skip)`` adds the words made of image bytes
+``start`` and ``start`` + 1, ``start`` + 2 and ``start`` + 3, and so on up to
+image byte 255. A last odd byte is the high byte of a word whose low byte is
+zero, and bytes ``skip`` and ``skip`` + 1 count as zero. ``HC`` is read from
+the image as it now stands, so a checksum written by an action is the one
+updated.
 
-UDP has two extra rules. A zero incoming ``HC`` means that no checksum is in
-use, so it is sent as zero without an update. A nonzero incoming ``HC`` whose
+Every change that an action makes to the image from ``l4_off`` on is
+therefore reflected, whether or not the changed bytes are emitted. Changes to
+the pseudo-header length and to frame bytes outside the header image, such as
+the payload, are not reflected. A change to image bytes of the region that the
+L4 checksum does not cover, such as a header that the image layout places after
+the L4 payload, is reflected although it should not be. Image bytes that no
+extract wrote are zero at the parser output, so they add nothing to either sum
+while they stay zero.
+
+UDP has two extra rules for each level. A zero ``HC`` means that no checksum
+is in use, so it is sent as zero without an update. A nonzero ``HC`` whose
 update gives 0x0000 is sent as 0xFFFF. A 0xFFFF checksum of an unchanged packet
 therefore stays 0xFFFF. A TCP result is sent as computed.
 
@@ -153,8 +179,9 @@ Lanes and timing
 Egress lane ``k`` carries the frames of ingress port ``k`` in arrival order.
 Inside a frame a lane sends one beat per cycle while ``tx_tready_i`` is high,
 and ``tkeep`` is all ones on every beat except the ``tlast`` beat, where it is
-contiguous from byte 0. A lane holds up to 64 frames, one per credit. A lane
-whose ``tx_tready_i`` is low stops only its own frames.
+contiguous from byte 0. A lane holds one frame per credit, so its entry and
+header row memories have 64 rows in a build of up to eight stages and 128 rows
+above. A lane whose ``tx_tready_i`` is low stops only its own frames.
 
 The latency below is fixed up to the header row write. After it, a lane starts
 a frame as soon as its header row has been read and the first 256 payload bytes
@@ -164,7 +191,7 @@ last two figures grow when the buffer refuses payload reads.
 =================================================  ========
 Path                                               Cycles
 =================================================  ========
-``slot_i`` to header row write                     10
+``slot_i`` to header row write                     11
 header row read to first egress beat, idle lane    3 to 5
-``slot_i`` to first egress beat, idle lane         14 to 16
+``slot_i`` to first egress beat, idle lane         15 to 17
 =================================================  ========

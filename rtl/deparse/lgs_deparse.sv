@@ -3,7 +3,9 @@
 module lgs_deparse
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STAGES = NumStagesDefault
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  lgs_slot_t   slot_i,
@@ -72,7 +74,8 @@ module lgs_deparse
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_lane
     lgs_deparse_lane #(
-        .LANE(p)
+        .LANE    (p),
+        .HDR_ROWS(lgs_lane_credits(NUM_STAGES))
     ) u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),

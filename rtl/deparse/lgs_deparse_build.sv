@@ -27,25 +27,23 @@ module lgs_deparse_build
   localparam int unsigned OffW = 9;
   localparam int unsigned DistW = 11;
   localparam int unsigned HalfW = 11;
-  localparam int unsigned ImageStages = 8;
-  localparam int unsigned PosW = 9;
+  localparam int unsigned ImageStages = CsumDoneStage;
+  localparam int unsigned ShiftStage = ImageStages - 3;
 
   typedef logic [ImageBytes-1:0][7:0] image_t;
 
   // slot decode
-  image_t                          image;
-  logic           [ImageBytes-1:0] emit;
-  logic                            is_frame;
-  logic                            is_pkt;
-  logic                            is_punt;
-  logic                            discard;
-  lgs_tx_drop_e                    reason;
-  lgs_tx_user_t                    user;
-  logic           [           3:0] ihl;
-  lgs_csum_info_t                  csum_info;
-  lgs_meta_t                       meta;
+  image_t                        image;
+  logic         [ImageBytes-1:0] emit;
+  logic                          is_frame;
+  logic                          is_pkt;
+  logic                          is_punt;
+  logic                          discard;
+  lgs_tx_drop_e                  reason;
+  lgs_tx_user_t                  user;
+  lgs_meta_t                     meta;
 
-  logic                            unused_fields;
+  logic                          unused_fields;
 
   assign meta          = slot_i.meta;
   assign unused_fields = ^{meta.ts_pipe, global_i.reserved};
@@ -58,8 +56,6 @@ module lgs_deparse_build
       image[k] = slot_i.phv.w[k/4][31-8*(k%4)-:8];
       emit[k]  = is_pkt && meta.hdr_valid[hdr_id_i[k]];
     end
-    ihl = image[meta.csum.ip_off][3:0];
-    csum_info = is_pkt ? meta.csum : '0;
   end
 
   always_comb begin
@@ -290,36 +286,25 @@ module lgs_deparse_build
   assign entry_lane_o  = entry_lane_q;
   assign entry_o       = entry_q;
 
-  // checksums, image stages 1 to 8
-  logic            ip_en;
-  logic [PosW-1:0] ip_pos;
-  logic [    15:0] ip_csum;
-  logic            l4_en;
-  logic [PosW-1:0] l4_pos;
-  logic [    15:0] l4_csum;
+  // checksums on the image pipeline
+  image_t image_fixed;
 
   lgs_deparse_csum u_csum (
       .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (is_pkt),
+      .csum_i     (meta.csum),
       .image_i    (image),
-      .csum_i     (csum_info),
-      .ihl_i      (ihl),
       .image_reg_i(image1_q),
-      .ip_en_o    (ip_en),
-      .ip_pos_o   (ip_pos),
-      .ip_csum_o  (ip_csum),
-      .l4_en_o    (l4_en),
-      .l4_pos_o   (l4_pos),
-      .l4_csum_o  (l4_csum)
+      .image_o    (image_fixed)
   );
 
-  image_t [ImageStages:2]                 image_q;
-  logic   [ImageStages:2][ImageBytes-1:0] emit_q;
-  logic   [ImageStages:5]                 row_v_q;
-  logic   [ImageStages:5][     PortW-1:0] row_lane_q;
+  logic [ImageStages:2][ImageBytes-1:0] emit_q;
+  logic [ImageStages:5]                 row_v_q;
+  logic [ImageStages:5][     PortW-1:0] row_lane_q;
 
   always_ff @(posedge clk_i) begin
-    image_q <= {image_q[ImageStages-1:2], image1_q};
-    emit_q  <= {emit_q[ImageStages-1:2], emit1_q};
+    emit_q <= {emit_q[ImageStages-1:2], emit1_q};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,14 +319,14 @@ module lgs_deparse_build
     row_lane_q <= {row_lane_q[ImageStages-1:5], lane_q[4]};
   end
 
-  // shift of each byte, stages 5 to 8
+  // shift of each byte, in the last three image stages
   logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_d;
   logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_q;
   logic [    Groups-2:0][GroupCountW-1:0]                  gaps_d;
   logic [    Groups-2:0][GroupCountW-1:0]                  gaps_q;
   logic [    Groups-1:0][            7:0]                  base_d;
   logic [    Groups-1:0][            7:0]                  base_q;
-  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner7_q;
+  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_late_q;
   logic [ImageBytes-1:0][            7:0]                  shift_d;
   logic [ImageBytes-1:0][            7:0]                  shift_q;
 
@@ -349,7 +334,7 @@ module lgs_deparse_build
 
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
-      gap_scan[g]   = group_scan(~emit_q[5][GroupBytes*g+:GroupBytes]);
+      gap_scan[g]   = group_scan(~emit_q[ShiftStage][GroupBytes*g+:GroupBytes]);
       inner_d[g][0] = '0;
       for (int unsigned i = 1; i < GroupBytes; i++) begin
         inner_d[g][i] = gap_scan[g][i-1][3:0];
@@ -387,52 +372,33 @@ module lgs_deparse_build
 
   always_comb begin
     for (int unsigned k = 0; k < ImageBytes; k++) begin
-      shift_d[k] = base_q[k/GroupBytes] + 8'(inner7_q[k/GroupBytes][k%GroupBytes]);
+      shift_d[k] = base_q[k/GroupBytes] + 8'(inner_late_q[k/GroupBytes][k%GroupBytes]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    inner_q  <= inner_d;
-    gaps_q   <= gaps_d;
-    base_q   <= base_d;
-    inner7_q <= inner_q;
-    shift_q  <= shift_d;
+    inner_q <= inner_d;
+    gaps_q <= gaps_d;
+    base_q <= base_d;
+    inner_late_q <= inner_q;
+    shift_q <= shift_d;
   end
 
-  // checksum insertion and the first half of compaction
-  image_t                       image_fixed;
-  logic   [ImageBytes-1:0]      valid9_d;
-  image_t                       data9_d;
-  logic   [ImageBytes-1:0][7:0] shift9_d;
-  logic   [ImageBytes-1:0]      valid9_q;
-  image_t                       data9_q;
-  logic   [ImageBytes-1:0][7:0] shift9_q;
-  logic   [ImageBytes-1:0]      valid10;
-  image_t                       data10;
+  // compaction in two halves
+  logic   [ImageBytes-1:0]      half_valid_d;
+  image_t                       half_data_d;
+  logic   [ImageBytes-1:0][7:0] half_shift_d;
+  logic   [ImageBytes-1:0]      half_valid_q;
+  image_t                       half_data_q;
+  logic   [ImageBytes-1:0][7:0] half_shift_q;
+  logic   [ImageBytes-1:0]      packed_valid;
+  image_t                       packed_data;
   logic   [ImageBytes-1:0][7:0] unused_shift;
   logic                         row_valid_q;
-  logic   [     PortW-1:0]      row_lane9_q;
-  logic                         row_v9_q;
-  logic   [     PortW-1:0]      row_lane10_q;
+  logic   [     PortW-1:0]      row_lane_half_q;
+  logic                         row_v_half_q;
+  logic   [     PortW-1:0]      row_lane_out_q;
   logic   [   HdrRowW-1:0]      row_q;
-
-  always_comb begin
-    image_fixed = image_q[ImageStages];
-    for (int unsigned k = 0; k < ImageBytes; k++) begin
-      if (ip_en && PosW'(k) == ip_pos) begin
-        image_fixed[k] = ip_csum[15:8];
-      end
-      if (ip_en && PosW'(k) == ip_pos + 1'b1) begin
-        image_fixed[k] = ip_csum[7:0];
-      end
-      if (l4_en && PosW'(k) == l4_pos) begin
-        image_fixed[k] = l4_csum[15:8];
-      end
-      if (l4_en && PosW'(k) == l4_pos + 1'b1) begin
-        image_fixed[k] = l4_csum[7:0];
-      end
-    end
-  end
 
   lgs_deparse_compact #(
       .FIRST(0),
@@ -441,53 +407,53 @@ module lgs_deparse_build
       .valid_i(emit_q[ImageStages]),
       .data_i (image_fixed),
       .shift_i(shift_q),
-      .valid_o(valid9_d),
-      .data_o (data9_d),
-      .shift_o(shift9_d)
+      .valid_o(half_valid_d),
+      .data_o (half_data_d),
+      .shift_o(half_shift_d)
   );
 
   always_ff @(posedge clk_i) begin
-    valid9_q    <= valid9_d;
-    data9_q     <= data9_d;
-    shift9_q    <= shift9_d;
-    row_lane9_q <= row_lane_q[ImageStages];
+    half_valid_q    <= half_valid_d;
+    half_data_q     <= half_data_d;
+    half_shift_q    <= half_shift_d;
+    row_lane_half_q <= row_lane_q[ImageStages];
   end
 
   lgs_deparse_compact #(
       .FIRST(4),
       .COUNT(4)
   ) u_compact_high (
-      .valid_i(valid9_q),
-      .data_i (data9_q),
-      .shift_i(shift9_q),
-      .valid_o(valid10),
-      .data_o (data10),
+      .valid_i(half_valid_q),
+      .data_i (half_data_q),
+      .shift_i(half_shift_q),
+      .valid_o(packed_valid),
+      .data_o (packed_data),
       .shift_o(unused_shift)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_v9_q    <= 1'b0;
-      row_valid_q <= 1'b0;
+      row_v_half_q <= 1'b0;
+      row_valid_q  <= 1'b0;
     end else begin
-      row_v9_q    <= row_v_q[ImageStages];
-      row_valid_q <= row_v9_q;
+      row_v_half_q <= row_v_q[ImageStages];
+      row_valid_q  <= row_v_half_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    row_lane10_q <= row_lane9_q;
+    row_lane_out_q <= row_lane_half_q;
     for (int unsigned k = 0; k < ImageBytes; k++) begin
-      row_q[8*k+:8] <= valid10[k] ? data10[k] : 8'h00;
+      row_q[8*k+:8] <= packed_valid[k] ? packed_data[k] : 8'h00;
     end
   end
 
   assign row_valid_o = row_valid_q;
-  assign row_lane_o  = row_lane10_q;
+  assign row_lane_o  = row_lane_out_q;
   assign row_o       = row_q;
 
   `LGS_ASSERT_KNOWN(KindKnown_A, slot_i.meta.kind, clk_i, !rst_ni)
-  `LGS_ASSERT(EntryBeforeRow_A, entry_valid_o |-> ##5 row_valid_o, clk_i, !rst_ni)
+  `LGS_ASSERT(EntryBeforeRow_A, entry_valid_o |-> ##(ImageStages-3) row_valid_o, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(HeaderOverflow_A, entry_valid_o && entry_o.info.hdr_len > HdrLenW'(ImageBytes),
                     clk_i, !rst_ni)
 

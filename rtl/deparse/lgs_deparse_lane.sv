@@ -4,7 +4,8 @@ module lgs_deparse_lane
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE     = 0,
+    parameter int unsigned HDR_ROWS = lgs_lane_credits(NumStagesDefault)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -42,6 +43,7 @@ module lgs_deparse_lane
   // open a gap inside it
   localparam int unsigned StartHalves = 8;
   localparam int unsigned InfoDepth = 4;
+  localparam int unsigned RowW = $clog2(HDR_ROWS);
   localparam int unsigned CountW = RowW + 1;
   localparam int unsigned HdrBeats = ImageBytes / BeatBytes;
 
@@ -64,7 +66,7 @@ module lgs_deparse_lane
 
   lgs_ram_1r1w #(
       .WIDTH($bits(lgs_lane_entry_t)),
-      .DEPTH(HdrRows)
+      .DEPTH(HDR_ROWS)
   ) u_entries (
       .clk_i  (clk_i),
       .re_i   (entry_read),
@@ -77,7 +79,7 @@ module lgs_deparse_lane
 
   lgs_ram_sp #(
       .WIDTH(HdrRowW),
-      .DEPTH(HdrRows)
+      .DEPTH(HDR_ROWS)
   ) u_rows (
       .clk_i  (clk_i),
       .req_i  (row_valid_i || row_read),
@@ -390,9 +392,9 @@ module lgs_deparse_lane
   assign drop_evt_o      = drop_evt_q;
 
   `LGS_ASSERT_NEVER(RowWriteBackToBack_A, row_valid_i && $past(row_valid_i), clk_i, !rst_ni)
-  `LGS_ASSERT(FramesInCredit_A, frames_q <= CountW'(HdrRows), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(EntryOverflow_A, entry_valid_i && frames_q == CountW'(HdrRows), clk_i, !rst_ni)
-  `LGS_ASSERT(RowCountRange_A, row_count_q <= CountW'(HdrRows), clk_i, !rst_ni)
+  `LGS_ASSERT(FramesInCredit_A, frames_q <= CountW'(HDR_ROWS), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(EntryOverflow_A, entry_valid_i && frames_q == CountW'(HDR_ROWS), clk_i, !rst_ni)
+  `LGS_ASSERT(RowCountRange_A, row_count_q <= CountW'(HDR_ROWS), clk_i, !rst_ni)
   `LGS_ASSERT(InfoHeadStaged_A, staged_q |-> info_count != '0, clk_i, !rst_ni)
   `LGS_ASSERT(HalvesRange_A, occupancy_q <= HalfCountW'(HalfDepth), clk_i, !rst_ni)
   `LGS_ASSERT(HalvesReserved_A, half_count_q <= occupancy_q, clk_i, !rst_ni)

@@ -5,14 +5,23 @@ package lgs_deparse_pkg;
   localparam int unsigned BeatBytes = AxisDataW / 8;
   localparam int unsigned HdrLenW = $clog2(ImageBytes + 1);
   localparam int unsigned HdrRowW = ImageBytes * 8;
-  localparam int unsigned HdrRows = LaneCredits;
-  localparam int unsigned RowW = $clog2(HdrRows);
   localparam int unsigned ShiftW = $clog2(BeatBytes);
   localparam int unsigned HalvesW = FrameLenW - ShiftW + 1;
   localparam int unsigned WordCountW = 8;
   localparam int unsigned BeatCountW = FrameLenW - ShiftW + 1;
   localparam int unsigned HdrIdsPerEntry = CfgDataW / HdrIdW;
   localparam int unsigned HdrIdEntries = ImageBytes / HdrIdsPerEntry;
+
+  // checksum steps on the image pipeline (ipv4 headers, inner l4, outer l4),
+  // each starting on the image that the previous one writes in its last stage
+  localparam int unsigned CsumIpStage = 1;
+  localparam int unsigned CsumInnerStage = CsumIpStage + CsumRegionLatency;
+  localparam int unsigned CsumOuterStage = CsumInnerStage + CsumRegionLatency + 1;
+  localparam int unsigned CsumDoneStage = CsumOuterStage + CsumRegionLatency + 1;
+  localparam int unsigned CsumPosW = 9;
+  // the addresses (up to 32 bytes) and an ipv4 header (up to 60 bytes) span at
+  // most 31 words, which is what their sums fold the image down to
+  localparam int unsigned CsumWindowWords = 32;
 
   typedef struct packed {
     logic [CfgDataW-12-1:0] reserved;
@@ -49,6 +58,13 @@ package lgs_deparse_pkg;
 
   localparam int unsigned GroupBytes = 16;
   localparam int unsigned GroupCountW = $clog2(GroupBytes + 1);
+
+  // one's-complement add with end-around carry
+  function automatic logic [15:0] ones_add(logic [15:0] a, logic [15:0] b);
+    logic [16:0] pair;
+    pair = {1'b0, a} + {1'b0, b};
+    return pair[15:0] + 16'(pair[16]);
+  endfunction
 
   // inclusive running count of set bits, as a log-depth scan
   function automatic logic [GroupBytes-1:0][GroupCountW-1:0] group_scan(

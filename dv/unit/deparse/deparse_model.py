@@ -25,45 +25,75 @@ def field_sum(image, start, length, skip=()):
     return ones_sum(words)
 
 
+def region_sum(image, start, skip=None):
+    """One's-complement sum of the words from image byte start to the end of the image, with
+    bytes skip and skip+1 counted as zero."""
+    words = []
+    for pos in range(start, IMAGE_BYTES, 2):
+        hi = 0 if skip is not None and pos in (skip, skip + 1) else image_at(image, pos)
+        lo = 0 if skip is not None and pos + 1 in (skip, skip + 1) else image_at(image, pos + 1)
+        words.append((hi << 8) | lo)
+    return ones_sum(words)
+
+
+def csum_field(level):
+    return level["l4_off"] + (16 if level["l4_kind"] == L4_TCP else 6)
+
+
+def address_sum(image, level):
+    if level["ip_kind"] == IP_V4:
+        return field_sum(image, level["ip_off"] + 12, 8)
+    if level["ip_kind"] == IP_V6:
+        return field_sum(image, level["ip_off"] + 8, 32)
+    return 0
+
+
+def level_sum(image, level):
+    """The sum over the addresses and the region of one level, as the parser records it."""
+    if level["l4_kind"] == L4_NONE:
+        return 0
+    return ones_sum([address_sum(image, level),
+                     region_sum(image, level["l4_off"], csum_field(level))])
+
+
+def write_word(image, pos, value):
+    for i, byte in enumerate((value >> 8, value & 0xFF)):
+        if pos + i < IMAGE_BYTES:
+            image[pos + i] = byte
+
+
 def apply_checksums(image, csum):
-    """Returns the image with the IPv4 and L4 checksums written, as the deparser does."""
+    """Returns the image with the checksums of both levels written, as the deparser does.
+
+    csum holds the outer level first. Both IPv4 header checksums come from the incoming
+    image, the inner L4 checksum sees them, and the outer one sees all three."""
     out = bytearray(image)
-    ip_kind, ip_off = csum["ip_kind"], csum["ip_off"]
-    l4_kind, l4_off = csum["l4_kind"], csum["l4_off"]
-    writes = []
-    if ip_kind == IP_V4:
-        ihl = image[ip_off] & 0xF
-        total = field_sum(image, ip_off, 4 * ihl, skip=(ip_off + 10, ip_off + 11))
-        writes.append((ip_off + 10, (~total) & 0xFFFF))
-    if l4_kind != L4_NONE:
-        hc_pos = l4_off + (16 if l4_kind == L4_TCP else 6)
-        hc = (image_at(image, hc_pos) << 8) | image_at(image, hc_pos + 1)
-        covered = [field_sum(image, l4_off, 4)]
-        if ip_kind == IP_V4:
-            covered.append(field_sum(image, ip_off + 12, 8))
-        elif ip_kind == IP_V6:
-            covered.append(field_sum(image, ip_off + 8, 32))
-        m_new = ones_sum(covered)
-        if not (l4_kind == L4_UDP and hc == 0):
-            new = (~ones_sum([(~hc) & 0xFFFF, (~csum["l4_sum"]) & 0xFFFF, m_new])) & 0xFFFF
-            if l4_kind == L4_UDP and new == 0:
-                new = 0xFFFF
-            writes.append((hc_pos, new))
-    for pos, value in writes:
-        for i, byte in enumerate((value >> 8, value & 0xFF)):
-            if pos + i < IMAGE_BYTES:
-                out[pos + i] = byte
+    headers = []
+    for level in csum:
+        if level["ip_kind"] == IP_V4:
+            ip_off = level["ip_off"]
+            ihl = image[ip_off] & 0xF
+            total = field_sum(image, ip_off, 4 * ihl, skip=(ip_off + 10, ip_off + 11))
+            headers.append((ip_off + 10, (~total) & 0xFFFF))
+    for pos, value in headers:
+        write_word(out, pos, value)
+    for level in reversed(csum):
+        if level["l4_kind"] == L4_NONE:
+            continue
+        hc_pos = csum_field(level)
+        hc = (image_at(out, hc_pos) << 8) | image_at(out, hc_pos + 1)
+        if level["l4_kind"] == L4_UDP and hc == 0:
+            continue
+        new = (~ones_sum([(~hc) & 0xFFFF, (~level["l4_sum"]) & 0xFFFF,
+                          level_sum(out, level)])) & 0xFFFF
+        if level["l4_kind"] == L4_UDP and new == 0:
+            new = 0xFFFF
+        write_word(out, hc_pos, new)
     return bytes(out)
 
 
-def covered_sum(frame, ip_kind, ip_off, l4_off):
-    """The sum the parser records, over the covered fields of the incoming frame."""
-    covered = [field_sum(frame, l4_off, 4)]
-    if ip_kind == IP_V4:
-        covered.append(field_sum(frame, ip_off + 12, 8))
-    elif ip_kind == IP_V6:
-        covered.append(field_sum(frame, ip_off + 8, 32))
-    return ones_sum(covered)
+def no_level():
+    return {"ip_kind": IP_NONE, "ip_off": 0, "l4_kind": L4_NONE, "l4_off": 0, "l4_sum": 0}
 
 
 def rebuild(image, hdr_ids, hdr_valid, csum, frame, payload_off):

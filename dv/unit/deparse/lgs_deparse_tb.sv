@@ -1,6 +1,8 @@
 module lgs_deparse_tb
   import lgs_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STAGES = NumStagesDefault
+) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  logic [                $bits(lgs_slot_t)-1:0] slot_i,
@@ -32,7 +34,9 @@ module lgs_deparse_tb
 
   always_ff @(posedge clk_i) started <= 1'b1;
 
-  lgs_deparse u_dut (
+  lgs_deparse #(
+      .NUM_STAGES(NUM_STAGES)
+  ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni && started),
       .slot_i         (slot_i),

@@ -15,7 +15,6 @@ BUF_ADDR_W = 9
 TX_USER_W = 63
 DROP_EVT_W = 5
 CTRL_RSP_W = 133
-CREDITS = 64
 MTU = 9216
 PERIOD_NS = 2
 
@@ -23,14 +22,21 @@ SLOT_NONE, SLOT_PKT, SLOT_DROP, SLOT_PUNT, SLOT_CTRL, SLOT_SCRUB = range(6)
 TX_DROP_PARSE, TX_DROP_ACTION = 0, 1
 CFG_HDR_ID, CFG_GLOBAL = 3, 4
 
+LEVEL_FIELDS = [("ip_kind", 2), ("ip_off", 8), ("l4_kind", 2), ("l4_off", 8), ("l4_sum", 16)]
+# the inner checksum level sits above the outer one
 META_FIELDS = [
     ("kind", 3), ("epoch", 1), ("port", 2), ("hdr_valid", 64), ("perr", 3),
     ("payload_off", 9), ("frame_len", 14), ("buf_ptr", 9), ("ts_ingress", 32),
-    ("ts_pipe", 32), ("ip_kind", 2), ("ip_off", 8), ("l4_kind", 2), ("l4_off", 8),
-    ("l4_sum", 16), ("stage", 4), ("op", 4), ("array", 1), ("clear", 1), ("index", 16),
-    ("status", 4),
+    ("ts_pipe", 32),
+    *[(f"{name}{level}", width) for level in (1, 0) for name, width in LEVEL_FIELDS],
+    ("stage", 4), ("op", 4), ("array", 1), ("clear", 1), ("index", 16), ("status", 4),
 ]
 PHV_BITS = 64 * 8 + 64 * 16 + 64 * 32
+
+
+def lane_credits():
+    """Frames in flight per lane for the number of stages the testbench was built with."""
+    return 128 if int(cocotb.plusargs.get("num_stages", 8)) > 8 else 64
 
 
 def pack(fields, values):
@@ -67,7 +73,7 @@ class Item:
         self.hdr_valid = 0
         self.containers_b = {}
         self.words = {}
-        self.csum = {"ip_kind": 0, "ip_off": 0, "l4_kind": 0, "l4_off": 0, "l4_sum": 0}
+        self.csum = [model.no_level(), model.no_level()]
         self.frame = b""
         self.payload_off = 0
         self.perr = 0
@@ -97,7 +103,8 @@ class Item:
             "frame_len": len(self.frame), "buf_ptr": self.buf_ptr, "ts_ingress": self.ts,
             "ts_pipe": self.ts + 7,
         }
-        meta.update(self.csum)
+        for level, values in enumerate(self.csum):
+            meta.update({f"{name}{level}": value for name, value in values.items()})
         meta.update(self.ctrl)
         return (pack(META_FIELDS, meta) << PHV_BITS) | self.phv()
 
@@ -157,7 +164,8 @@ class Bench:
         self.alloc_ptr = [0] * PORTS
         self.alloc_used = [0] * PORTS
         self.allocated = [[] for _ in range(PORTS)]
-        self.credits = [CREDITS] * PORTS
+        self.credits_max = lane_credits()
+        self.credits = [self.credits_max] * PORTS
         self.pending = []
         self.last_lane = None
         self.send_order = [[] for _ in range(PORTS)]
@@ -466,7 +474,7 @@ class Bench:
         self.alloc_ptr = [0] * PORTS
         self.alloc_used = [0] * PORTS
         self.allocated = [[] for _ in range(PORTS)]
-        self.credits = [CREDITS] * PORTS
+        self.credits = [self.credits_max] * PORTS
         self.last_lane = None
         self.tx_expect = [[] for _ in range(PORTS)]
         self.drop_expect = [[] for _ in range(PORTS)]
@@ -497,7 +505,7 @@ class Bench:
             assert not self.errors, self.errors[:5]
             assert self.retired == self.retire_expect, \
                 f"retired {self.retired}, expected {self.retire_expect}"
-            assert self.credits == [CREDITS] * PORTS, f"credits {self.credits}"
+            assert self.credits == [self.credits_max] * PORTS, f"credits {self.credits}"
             dut._log.info("%d frames sent, %d cycles, latency %s..%s, %d bubbles", self.done_frames,
                           self.cycle, min(self.latencies, default=None),
                           max(self.latencies, default=None), self.bubbles)
@@ -581,8 +589,7 @@ def parse_frame(frame, lane, rng):
             break
         ethertype = int.from_bytes(frame[pos + 2:pos + 4], "big")
         pos = put(tag, pos, 4)
-    csum = {"ip_kind": 0, "ip_off": 0, "l4_kind": 0, "l4_off": 0, "l4_sum": 0}
-    ip_frame = pos
+    csum = model.no_level()
     proto = None
     if ethertype == 0x0800:
         ihl = frame[pos] & 0xF
@@ -598,7 +605,6 @@ def parse_frame(frame, lane, rng):
         proto = frame[pos + 6]
         pos = put(IPV6, pos, 40)
         csum.update(ip_kind=model.IP_V6, ip_off=IPV6[0])
-    l4_frame = pos
     if proto == 6:
         doff = frame[pos + 12] >> 4
         put(TCP, pos, 20)
@@ -611,11 +617,10 @@ def parse_frame(frame, lane, rng):
     elif proto == 17:
         pos = put(UDP, pos, 8)
         csum.update(l4_kind=model.L4_UDP, l4_off=UDP[0])
-    if csum["l4_kind"]:
-        csum["l4_sum"] = model.covered_sum(frame, csum["ip_kind"], ip_frame, l4_frame)
+    csum["l4_sum"] = model.level_sum(image, csum)
     item.image = bytes(image)
     item.hdr_valid = valid
-    item.csum = csum
+    item.csum = [csum, model.no_level()]
     item.frame = frame
     item.payload_off = pos
     item.containers_b = {2: rng.getrandbits(8), 3: rng.getrandbits(4), 4: 0,
@@ -626,19 +631,20 @@ def parse_frame(frame, lane, rng):
 
 def rewrite(item, rng, addrs=True, ports=True, ttl=True, push_vlan=False, pop_vlan=False):
     image = bytearray(item.image)
-    ip_off = item.csum["ip_off"]
-    if item.csum["ip_kind"] == model.IP_V4:
+    level = item.csum[0]
+    ip_off = level["ip_off"]
+    if level["ip_kind"] == model.IP_V4:
         if addrs:
             image[ip_off + 12:ip_off + 20] = bytes(rng.getrandbits(8) for _ in range(8))
         if ttl:
             image[ip_off + 8] = (image[ip_off + 8] - 1) & 0xFF
-    elif item.csum["ip_kind"] == model.IP_V6:
+    elif level["ip_kind"] == model.IP_V6:
         if addrs:
             image[ip_off + 8:ip_off + 40] = bytes(rng.getrandbits(8) for _ in range(32))
         if ttl:
             image[ip_off + 7] = (image[ip_off + 7] - 1) & 0xFF
-    if ports and item.csum["l4_kind"]:
-        l4 = item.csum["l4_off"]
+    if ports and level["l4_kind"]:
+        l4 = level["l4_off"]
         image[l4:l4 + 4] = bytes(rng.getrandbits(8) for _ in range(4))
     vlan0 = 1 << VLAN0[2]
     if push_vlan and not item.hdr_valid & vlan0:
@@ -788,7 +794,8 @@ async def udp_checksum_rules(dut):
             if port not in (0, 0xFFFF):
                 break
         image = bytearray(item.image)
-        image[item.csum["l4_off"]:item.csum["l4_off"] + 2] = port.to_bytes(2, "big")
+        l4_off = item.csum[0]["l4_off"]
+        image[l4_off:l4_off + 2] = port.to_bytes(2, "big")
         item.image = bytes(image)
         cases.append(("zero-result", item))
 
@@ -810,9 +817,9 @@ async def checksum_odd_offsets(dut):
     await bench.configure(0, cfg)
     for _ in range(200):
         item = random_item(rng, rng.randrange(PORTS), payload=(0, 80))
-        item.csum = {"ip_kind": rng.randrange(3), "ip_off": rng.randrange(256),
-                     "l4_kind": rng.randrange(3), "l4_off": rng.randrange(256),
-                     "l4_sum": rng.getrandbits(16)}
+        item.csum = [{"ip_kind": rng.randrange(3), "ip_off": rng.randrange(256),
+                      "l4_kind": rng.randrange(3), "l4_off": rng.randrange(256),
+                      "l4_sum": rng.getrandbits(16)} for _ in range(2)]
         if rng.random() < 0.5:
             item.hdr_valid = (1 << 64) - 1
         bench.add(item)
@@ -969,7 +976,7 @@ async def latency(dut):
         await ClockCycles(dut.clk_i, 10)
     dut._log.info("slot to row write %s, row read to first beat %s, slot to first beat %s",
                   sorted(set(to_row)), sorted(set(row_to_beat)), sorted(set(bench.latencies)))
-    assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
+    assert max(to_row) <= 11, f"slot to row write {max(to_row)} cycles"
     assert max(row_to_beat) <= 6, f"row read to first beat {max(row_to_beat)} cycles"
 
 
@@ -1025,3 +1032,217 @@ async def payload_under_refusals(dut):
         bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng, push_vlan=rng.random() < 0.3))
     await bench.run()
     assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"
+
+
+# vxlan layout: outer headers, vxlan and the inner frame in frame order
+V_ETH, V_IP, V_UDP, V_VXLAN, V_INNER_ETH, V_INNER_IP, V_INNER_TCP, V_INNER_UDP = (
+    (0, 14, 0), (14, 20, 1), (34, 8, 2), (42, 8, 3), (50, 14, 4), (64, 20, 5), (84, 20, 6),
+    (104, 8, 7))
+
+
+def vxlan_config():
+    ids = [63] * IMAGE_BYTES
+    for start, length, hid in (V_ETH, V_IP, V_UDP, V_VXLAN, V_INNER_ETH, V_INNER_IP,
+                               V_INNER_TCP, V_INNER_UDP):
+        for k in range(start, start + length):
+            ids[k] = hid
+    return Config(ids)
+
+
+def vxlan_packet(rng, inner_l4, payload_len, outer_zero=False):
+    from scapy.layers.inet import IP, TCP as ScapyTCP, UDP as ScapyUDP
+    from scapy.layers.l2 import Ether
+    from scapy.layers.vxlan import VXLAN
+    from scapy.packet import Raw
+
+    def addr(prefix):
+        return f"{prefix}.{rng.randrange(256)}.{rng.randrange(256)}.{rng.randrange(1, 255)}"
+
+    outer = ScapyUDP(sport=rng.randrange(49152, 65536), dport=4789)
+    if outer_zero:
+        outer.chksum = 0
+    inner = ScapyTCP(sport=rng.randrange(65536), dport=rng.randrange(65536),
+                     seq=rng.getrandbits(32)) if inner_l4 == "tcp" else \
+        ScapyUDP(sport=rng.randrange(65536), dport=rng.randrange(65536))
+    payload = bytes(rng.getrandbits(8) for _ in range(payload_len))
+    return (Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
+            / IP(src=addr("10"), dst=addr("10"), ttl=64, id=rng.randrange(65536))
+            / outer / VXLAN(vni=rng.randrange(1 << 24))
+            / Ether(src="02:00:00:00:01:01", dst="02:00:00:00:01:02")
+            / IP(src=addr("172"), dst=addr("192"), ttl=rng.randrange(2, 255),
+                 id=rng.randrange(65536))
+            / inner / Raw(payload))
+
+
+def parse_vxlan(frame, lane, rng):
+    """Fills the image as the parser would for a vxlan frame, with both checksum levels."""
+    item = Item(SLOT_PKT, lane)
+    image = bytearray(rng.getrandbits(8) for _ in range(IMAGE_BYTES))
+    inner_l4 = V_INNER_TCP if frame[V_INNER_IP[0] + 9] == 6 else V_INNER_UDP
+    pos = 0
+    valid = 0
+    for slot in (V_ETH, V_IP, V_UDP, V_VXLAN, V_INNER_ETH, V_INNER_IP, inner_l4):
+        image[slot[0]:slot[0] + slot[1]] = frame[pos:pos + slot[1]]
+        valid |= 1 << slot[2]
+        pos += slot[1]
+    outer = {"ip_kind": model.IP_V4, "ip_off": V_IP[0], "l4_kind": model.L4_UDP,
+             "l4_off": V_UDP[0], "l4_sum": 0}
+    inner = {"ip_kind": model.IP_V4, "ip_off": V_INNER_IP[0],
+             "l4_kind": model.L4_TCP if inner_l4 is V_INNER_TCP else model.L4_UDP,
+             "l4_off": inner_l4[0], "l4_sum": 0}
+    for level in (outer, inner):
+        level["l4_sum"] = model.level_sum(image, level)
+    item.image = bytes(image)
+    item.hdr_valid = valid
+    item.csum = [outer, inner]
+    item.frame = frame
+    item.payload_off = pos
+    item.containers_b = {2: rng.getrandbits(8), 3: rng.getrandbits(4), 4: 0,
+                         5: rng.getrandbits(8)}
+    item.ts = rng.getrandbits(32)
+    return item
+
+
+def rewrite_vxlan(item, pkt, rng, outer=True, inner=True):
+    """Rewrites fields in the image and in the scapy packet alike; returns the frame that scapy
+    builds with every checksum recomputed, except a zero outer UDP checksum."""
+    from scapy.layers.inet import IP, TCP as ScapyTCP, UDP as ScapyUDP
+
+    image = bytearray(item.image)
+    outer_ip, inner_ip = pkt.getlayer(IP, 1), pkt.getlayer(IP, 2)
+    outer_udp = pkt.getlayer(ScapyUDP, 1)
+    inner_l4 = pkt.getlayer(ScapyTCP, 1)
+    if inner_l4 is None:
+        inner_l4 = pkt.getlayer(ScapyUDP, 2)
+    inner_off = item.csum[1]["l4_off"]
+
+    def new_addr():
+        return ".".join(str(rng.randrange(1, 255)) for _ in range(4))
+
+    def put_addr(layer, name, offset):
+        value = new_addr()
+        setattr(layer, name, value)
+        image[offset:offset + 4] = bytes(int(x) for x in value.split("."))
+
+    if outer:
+        put_addr(outer_ip, "src", V_IP[0] + 12)
+        put_addr(outer_ip, "dst", V_IP[0] + 16)
+        outer_udp.sport = rng.randrange(65536)
+        image[V_UDP[0]:V_UDP[0] + 2] = outer_udp.sport.to_bytes(2, "big")
+    if inner:
+        put_addr(inner_ip, "src", V_INNER_IP[0] + 12)
+        put_addr(inner_ip, "dst", V_INNER_IP[0] + 16)
+        inner_ip.ttl = (inner_ip.ttl - 1) & 0xFF
+        image[V_INNER_IP[0] + 8] = inner_ip.ttl
+        inner_l4.sport = rng.randrange(65536)
+        inner_l4.dport = rng.randrange(65536)
+        image[inner_off:inner_off + 2] = inner_l4.sport.to_bytes(2, "big")
+        image[inner_off + 2:inner_off + 4] = inner_l4.dport.to_bytes(2, "big")
+    item.image = bytes(image)
+
+    for layer in (outer_ip, inner_ip, inner_l4):
+        del layer.chksum
+    if outer_udp.chksum != 0:
+        del outer_udp.chksum
+    return bytes(pkt)
+
+
+def vxlan_case(rng, lane, inner_l4, outer=True, inner=True, outer_zero=False):
+    from scapy.layers.l2 import Ether
+
+    pkt = vxlan_packet(rng, inner_l4, rng.randrange(0, 400), outer_zero)
+    frame = bytes(pkt)
+    item = parse_vxlan(frame, lane, rng)
+    want = rewrite_vxlan(item, Ether(frame), rng, outer, inner)
+    return item, frame, want
+
+
+def outer_udp_csum(data):
+    return int.from_bytes(data[V_UDP[0] + 6:V_UDP[0] + 8], "big")
+
+
+@cocotb.test()
+async def vxlan_scapy(dut):
+    bench = await setup(dut, 33)
+    rng = bench.rng
+    await bench.configure(0, vxlan_config())
+    cases = []
+    for n in range(120):
+        inner_l4 = "tcp" if n % 2 else "udp"
+        item, frame, want = vxlan_case(rng, rng.randrange(PORTS), inner_l4,
+                                       outer=rng.random() < 0.8, inner=rng.random() < 0.8)
+        assert outer_udp_csum(frame) != 0
+        bench.add(item)
+        cases.append((item, want))
+    await bench.run()
+    for item, want in cases:
+        assert item.received == want, f"egress {item.received.hex()}, scapy {want.hex()}"
+        assert not scapy_check(item.received), scapy_check(item.received)
+
+
+@cocotb.test()
+async def vxlan_outer_zero(dut):
+    bench = await setup(dut, 34)
+    rng = bench.rng
+    await bench.configure(0, vxlan_config())
+    cases = []
+    for n in range(40):
+        item, frame, want = vxlan_case(rng, n % PORTS, "tcp" if n % 2 else "udp",
+                                       outer_zero=True)
+        assert outer_udp_csum(frame) == 0
+        bench.add(item)
+        cases.append((item, want))
+    await bench.run()
+    for item, want in cases:
+        assert outer_udp_csum(item.received) == 0, "outer udp checksum left zero"
+        assert item.received == want, f"egress {item.received.hex()}, scapy {want.hex()}"
+
+
+@cocotb.test()
+async def vxlan_inner_only(dut):
+    bench = await setup(dut, 35)
+    rng = bench.rng
+    await bench.configure(0, vxlan_config())
+    cases = []
+    for n in range(60):
+        item, frame, want = vxlan_case(rng, n % PORTS, "tcp" if n % 2 else "udp", outer=False)
+        bench.add(item)
+        cases.append((item, frame, want))
+    await bench.run()
+    changed = 0
+    for item, frame, want in cases:
+        assert item.received[:V_UDP[0] + 6] == frame[:V_UDP[0] + 6], "outer headers changed"
+        changed += outer_udp_csum(item.received) != outer_udp_csum(frame)
+        assert item.received == want, f"egress {item.received.hex()}, scapy {want.hex()}"
+    assert changed == len(cases), f"outer checksum changed in {changed} of {len(cases)} frames"
+
+
+@cocotb.test()
+async def header_rows_deep(dut):
+    """Fills one lane to its credit count while its egress is held."""
+    bench = await setup(dut, 36, refuse=0.2, idle=0.0)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    credits = bench.credits_max
+    lane = 1
+    bench.hold_lane = lane
+    count = credits + 40
+    for n in range(count):
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v4udp", "v6udp"]), rng.randrange(0, 60))
+        bench.add(rewrite(parse_frame(frame, lane, rng), rng))
+    deepest = 0
+
+    async def watch():
+        nonlocal deepest
+        while bench.hold_lane is not None:
+            await FallingEdge(dut.clk_i)
+            deepest = max(deepest, credits - bench.credits[lane])
+            if deepest == credits:
+                await ClockCycles(dut.clk_i, 200)
+                assert bench.done_frames == 0
+                bench.hold_lane = None
+
+    cocotb.start_soon(watch())
+    await bench.run(limit=400000)
+    assert deepest == credits, f"{deepest} frames in flight, {credits} credits"
+    assert bench.done_frames == count

@@ -14,3 +14,40 @@ def test_deparse():
         test_dir=HERE,
         build_name="deparse",
     )
+
+
+def test_deparse_twelve_stages():
+    sim.run(
+        toplevel="lgs_deparse_tb",
+        filelists=["lgs_deparse.f"],
+        extra_sources=[HERE / "lgs_deparse_tb.sv"],
+        test_module="tb_deparse",
+        test_dir=HERE,
+        build_name="deparse_12",
+        parameters={"NUM_STAGES": 12},
+        testcase="header_rows_deep",
+        plusargs=["+num_stages=12"],
+    )
+
+
+def test_csum_region():
+    sim.run(
+        toplevel="lgs_csum_region",
+        filelists=["lgs_common.f"],
+        test_module="tb_csum_region",
+        test_dir=HERE,
+        build_name="csum_region",
+    )
+
+
+def test_csum_region_window():
+    sim.run(
+        toplevel="lgs_csum_region",
+        filelists=["lgs_common.f"],
+        test_module="tb_csum_region",
+        test_dir=HERE,
+        build_name="csum_region_32",
+        parameters={"WINDOW_WORDS": 32},
+        testcase="region_window",
+        plusargs=["+window_words=32"],
+    )
