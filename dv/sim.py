@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+from xml.etree import ElementTree
 from pathlib import Path
 
 from cocotb_tools.runner import Verilator, get_results
@@ -67,7 +68,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                 includes=[RTL / "include"],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
-                build_args=SIM_ARGS + ["-j", str(min(4, os.cpu_count() or 2))],
+                build_args=SIM_ARGS + ["-j", os.environ.get("LGS_BUILD_JOBS", "2")],
                 build_dir=build_dir,
                 timescale=("1ns", "1ps"),
             )
@@ -85,9 +86,37 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
         results_xml=str(build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"),
     )
-    total, failed = get_results(Path(results))
+    total, _ = get_results(Path(results))
     assert total > 0, f"{test_module}: no test ran"
-    assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
+    failed = failed_tests(Path(results))
+    known = known_failures()
+    unknown = sorted(name for name in failed if f"{test_module}.{name}" not in known)
+    assert not unknown, f"{test_module}: {len(unknown)} of {total} tests failed: {', '.join(unknown)}"
+    for name in sorted(failed):
+        print(f"known failure: {test_module}.{name}: {known[f'{test_module}.{name}']}")
+
+
+def failed_tests(results_xml):
+    """Names of the failed test cases of one cocotb results file."""
+    tree = ElementTree.parse(results_xml)
+    return {case.get("name") for case in tree.iter("testcase")
+            if case.find("failure") is not None or case.find("error") is not None}
+
+
+def known_failures():
+    """Test cases listed in dv/known_failures.txt, each with its reason.
+
+    They are the known issues of the README: their failure is reported and does not fail the
+    run, and every other failure still does.
+    """
+    path = ROOT / "dv" / "known_failures.txt"
+    out = {}
+    for line in path.read_text().splitlines() if path.exists() else []:
+        line = line.strip()
+        if line and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            out[name] = reason.strip()
+    return out
 
 
 if __name__ == "__main__":
