@@ -31,9 +31,8 @@ def _l4_check(name, proto, pseudo, segment, errors):
 def check_frame(data):
     """Dissect an egress frame with scapy and check its IPv4, TCP and UDP checksums.
 
-    Every IPv4 header checksum is checked, but only the innermost TCP or UDP checksum,
-    because the deparser updates that one alone. An outer UDP checksum of a tunnel covers
-    the inner headers and is left as it came in. Returns (packet, errors).
+    Every IPv4 header checksum and every TCP or UDP checksum is checked, outer ones of a
+    tunnel included, because the deparser updates both levels. Returns (packet, errors).
     """
     errors = []
     l4_checks = []
@@ -66,6 +65,6 @@ def check_frame(data):
             pseudo = image[8:40] + struct.pack("!I3xB", len(segment), layer.nh)
             l4_checks.append((name, layer.nh, pseudo, segment))
         layer = layer.payload
-    if l4_checks:
-        _l4_check(*l4_checks[-1], errors)
+    for check in l4_checks:
+        _l4_check(*check, errors)
     return packet, errors

@@ -1,6 +1,7 @@
 from collections import deque
 
 from cocotb.triggers import FallingEdge
+from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 
 from . import dissect, regs
@@ -33,6 +34,9 @@ class Scoreboard:
         self.latency = []
         self.received = [0] * 4
         self.processed = 0
+        self.scapy_skipped = 0
+        self.last_stamp = [None] * 4
+        self.check_ecc = True
         model.deferred = True
         for source in sources:
             source.on_beat = self._beat
@@ -57,7 +61,9 @@ class Scoreboard:
             self._packet_slot(slot)
         elif slot.kind == SLOT_CTRL:
             self._ctrl_slot(slot)
-        elif slot.kind != SLOT_SCRUB:
+        elif slot.kind == SLOT_SCRUB:
+            self.model.scrub_slot(slot.index)
+        else:
             self.error(f"slot of unknown kind {slot.kind}")
 
     def _packet_slot(self, slot):
@@ -102,6 +108,7 @@ class Scoreboard:
             return
         pkt = queue.popleft()
         self.received[lane] += 1
+        self._check_order(lane, frame.user["ts_ingress"], pkt.id)
         want = pkt.egress
         if frame.data != want.data:
             self.error(f"lane {lane} packet {pkt.id}: egress bytes differ\n  got  {frame.data.hex()}\n"
@@ -113,10 +120,19 @@ class Scoreboard:
             self.error(f"lane {lane} packet {pkt.id}: tuser {got_user}, model {want_user}")
         if pkt.id in self.eop_cycle:
             self.latency.append((pkt.id, lane, frame.sof_cycle - self.eop_cycle[pkt.id]))
-        if self.scapy_check and pkt.meta.kind == P.SLOT_PKT and pkt.meta.perr == P.PERR_NONE:
+        if pkt.hidden_writes:
+            self.scapy_skipped += 1
+        elif self.scapy_check and pkt.meta.kind == P.SLOT_PKT and pkt.meta.perr == P.PERR_NONE:
             _, problems = dissect.check_frame(frame.data)
             for problem in problems:
                 self.error(f"lane {lane} packet {pkt.id}: scapy: {problem}")
+
+    def _check_order(self, lane, stamp, pkt_id):
+        """Ingress time stamps rise along a lane, because a port is dispatched in arrival order."""
+        last = self.last_stamp[lane]
+        if last is not None and not 0 < (stamp - last) % 2**32 < 2**31:
+            self.error(f"lane {lane} packet {pkt_id}: ts_ingress {stamp} after {last}, out of port order")
+        self.last_stamp[lane] = stamp
 
     # end of a run
 
@@ -178,7 +194,41 @@ class Scoreboard:
                 self.error(f"PERR[{c}] = {perr[c]}, model {self.model.perr_counts[c]}")
         if perr[0] != 0:
             self.error(f"PERR[0] = {perr[0]}")
+        if self.check_ecc:
+            counts = (await lgs.read(regs.ECC_SBE), await lgs.read(regs.ECC_DBE))
+            if counts != (self.model.ecc.sbe, self.model.ecc.dbe):
+                self.error(f"ECC_SBE, ECC_DBE = {counts}, model {(self.model.ecc.sbe, self.model.ecc.dbe)}")
         return rx, perr, tx
+
+    def check_accounting(self):
+        """Every processed frame was sent once on its own lane or counted once as a drop."""
+        for port in range(regs.NUM_PORTS):
+            ids = self.model.egress[port]
+            sent = sum(1 for i in ids if self.model.packets[i].egress.sent)
+            if self.received[port] != sent:
+                self.error(f"lane {port}: {self.received[port]} frames received, model sent {sent}")
+            if sent + sum(self.model.tx_drops[port]) != len(ids):
+                self.error(f"lane {port}: {len(ids)} frames processed, {sent} sent and "
+                           f"{sum(self.model.tx_drops[port])} dropped")
+
+    async def read_back_state(self, lgs, batch=8):
+        """Every stateful word, counter and meter that the model saw touched, read between packets.
+
+        The driver checks each response against the model, which executes the read at the
+        place of its control slot in the pipeline order.
+        """
+        descriptors = []
+        for number, stage in enumerate(self.model.stages):
+            for array in (0, 1):
+                for index in sorted(stage.regs[array]):
+                    descriptors += enc.reg_read(number, array, index)
+            for index in sorted(stage.counters):
+                descriptors += enc.counter_read(number, index)
+            for index in sorted(stage.meters):
+                descriptors += enc.meter_read(number, index)
+        for first in range(0, len(descriptors), 64):
+            await lgs.run(descriptors[first:first + 64], batch=batch)
+        return len(descriptors)
 
     def check_sinks(self, discards_allowed=0):
         for sink in self.sinks:
@@ -197,6 +247,7 @@ class Scoreboard:
             queue.clear()
         self.eop_cycle.clear()
         self.received = [0] * 4
+        self.last_stamp = [None] * 4
 
     def assert_clean(self):
         assert not self.errors, "\n".join(self.errors)

@@ -38,10 +38,20 @@ class Env:
         await self.harness.release_reset()
         return await self.harness.wait_ready()
 
-    async def finish(self, discards_allowed=0):
-        await self.scoreboard.drain()
-        if self.scoreboard.allow_buffer_drops:
-            await self.scoreboard.settle_buffer_drops(self.lgs)
-        await self.scoreboard.check_counters(self.lgs)
-        self.scoreboard.check_sinks(discards_allowed)
-        self.scoreboard.assert_clean()
+    async def finish(self, discards_allowed=0, read_back=True):
+        """Drain the traffic, then check the invariants that every test shares.
+
+        The ECC counters are compared with the model unless errors were planted through the
+        backdoor, which the model does not see.
+        """
+        scoreboard = self.scoreboard
+        await scoreboard.drain()
+        if scoreboard.allow_buffer_drops:
+            await scoreboard.settle_buffer_drops(self.lgs)
+        scoreboard.check_accounting()
+        if read_back:
+            await scoreboard.read_back_state(self.lgs)
+        scoreboard.check_ecc = getattr(self, "backdoor", None) is None
+        await scoreboard.check_counters(self.lgs)
+        scoreboard.check_sinks(discards_allowed)
+        scoreboard.assert_clean()

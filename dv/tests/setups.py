@@ -101,3 +101,30 @@ def flow_of(frame):
     l4 = ip.payload
     return (bytes(map(int, ip.src.split("."))), bytes(map(int, ip.dst.split("."))),
             int(l4.sport), int(l4.dport), int(ip.proto))
+
+
+def tcp_key_select():
+    """Exact key: IPv4 source and destination, TCP ports and sequence number, 16 free bytes."""
+    key = [graph.byte("ipv4", 12 + i) for i in range(8)] + [graph.byte("tcp", i) for i in range(8)]
+    return key + [ZERO_BYTE] * 48
+
+
+def tcp_frame_for_key(key, length=64):
+    """An Ethernet/IPv4/TCP frame whose tcp_key_select key is `key`."""
+    from scapy.layers.inet import IP, TCP
+    from scapy.layers.l2 import Ether
+
+    key = bytes(key)
+    ip = IP(src=".".join(map(str, key[0:4])), dst=".".join(map(str, key[4:8])))
+    tcp = TCP(sport=int.from_bytes(key[8:10], "big"), dport=int.from_bytes(key[10:12], "big"),
+              seq=int.from_bytes(key[12:16], "big"), flags="A")
+    frame = bytes(Ether(**graph.MAC) / ip / tcp)
+    return frame + bytes(max(0, length - len(frame)))
+
+
+def cuckoo_program(fw, stages):
+    """Exact lookups on tcp_key_select in stage 0; a hit sets the egress port from its data."""
+    fw.xbar_select(0, tcp_key_select())
+    fw.stage_policy(0, default_action=ACT_NOP)
+    fw.action_word(0, ACT_EGRESS, S.action_word(
+        [S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src_kind=S.SRC_ACTION_DATA)]))

@@ -8,8 +8,12 @@ from lgsmodel import encoder as enc
 
 import setups
 from env import mac, regs
+from env.monitor import SLOT_CTRL, SLOT_PKT
 from env.top import Env
 from env.traffic import KINDS, FrameMaker
+from lgsmodel.exact import key_for_slots
+from lgsmodel.ingress import RX_KEEP_LAST
+from tests.cases import parse_budget, vxlan_rewrite
 
 WATCHDOG = 600000
 STAGES_BUILT = int(cocotb.plusargs.get("NUM_STAGES", 8))
@@ -26,8 +30,11 @@ async def bring_up(dut, seed, programs=(), watchdog=WATCHDOG):
     return e
 
 
+PORTS = [0, 1, 2, 3]
+
+
 def ports_of(e):
-    return [0] if e.params["NUM_STAGES"] == 1 else [0, 1, 2, 3]
+    return PORTS
 
 
 @cocotb.test()
@@ -103,11 +110,22 @@ async def register_back_to_back(dut):
         port = ports[i % len(ports)]
         e.sources[port].send(mac.good(maker.sized(64 + (i % 3) * 4)), gap=2)
         total += 1
-    for _ in range(6):
-        await e.harness.cycles(97)
-        await e.lgs.reg_read(0, 0, setups.REGISTER_INDEX)
-        await e.lgs.reg_read(0, 1, setups.REGISTER_INDEX)
+    reads = 0
+    while not all(source.idle() for source in e.sources):
+        await e.lgs.reg_read(0, reads % 2, setups.REGISTER_INDEX)
+        reads += 1
     await e.finish()
+
+    # packets on consecutive cycles, and reads with packets on both sides
+    slots = e.monitor.slots
+    packet_cycles = {slot.cycle for slot in slots if slot.kind == SLOT_PKT}
+    back_to_back = sum(1 for cycle in packet_cycles if cycle + 1 in packet_cycles)
+    between = sum(1 for slot in slots if slot.kind == SLOT_CTRL and slot.cycle - 1 in packet_cycles
+                  and slot.cycle + 1 in packet_cycles)
+    dut._log.info("%d reads, %d of them between packets, %d back-to-back packet pairs", reads, between,
+                  back_to_back)
+    assert back_to_back > total // 2, f"only {back_to_back} packets followed another on the next cycle"
+    assert between > 0, "no register read landed between two packets"
     count = await e.lgs.reg_read(0, 0, setups.REGISTER_INDEX)
     assert count == total, f"register counted {count} of {total} packets"
     lengths = sum(len(pkt.frame) for pkt in e.model.packets.values())
@@ -247,7 +265,7 @@ async def reset_under_traffic(dut):
     assert sum(e.scoreboard.received) == 120, f"after reset received {e.scoreboard.received}"
 
 
-async def case_program(dut, name):
+async def case_program(dut, name, count=300):
     """A test program with its own traffic; stateful words and counters read back at the end."""
     case = importlib.import_module(f"tests.cases.{name}")
     e = Env(dut, WATCHDOG, seed=31)
@@ -263,22 +281,14 @@ async def case_program(dut, name):
     if traffic is None:
         from tests.cases import basic_graph
         traffic = basic_graph.traffic
-    for port, frame in traffic(rng, 300):
-        if port < 4 and (stages > 1 or port == 0):
-            e.sources[port].send(mac.good(frame), gap=rng.randrange(3))
+    for port, frame in traffic(rng, count):
+        e.sources[port].send(mac.good(frame), gap=rng.randrange(3))
     await e.finish()
-
-    # every stateful word and counter the traffic touched, read back between packets
-    for number, stage in enumerate(e.model.stages):
-        for array in (0, 1):
-            for index in sorted(stage.regs[array])[:24]:
-                await e.lgs.reg_read(number, array, index)
-        for index in sorted(stage.counters)[:16]:
-            await e.lgs.counter_read(number, index)
-    e.scoreboard.assert_clean()
     sent = sum(1 for pkt in e.model.packets.values() if pkt.egress.sent)
-    dut._log.info("%s: %d packets, %d sent", name, len(e.model.packets), sent)
+    dut._log.info("%s: %d packets, %d sent, %d without the scapy check", name, len(e.model.packets), sent,
+                  e.scoreboard.scapy_skipped)
     assert e.model.packets, "no traffic reached the pipeline"
+    return e
 
 
 @cocotb.test()
@@ -306,3 +316,128 @@ async def meter_classes_program(dut):
 @cocotb.test()
 async def random_program(dut):
     await case_program(dut, "random_program")
+
+
+@cocotb.skipif(STAGES_BUILT < 2, reason="the program uses two stages")
+@cocotb.test()
+async def vxlan_checksums_both_levels(dut):
+    """VXLAN with nonzero outer UDP checksums, outer and inner fields rewritten; scapy checks all."""
+    e = await case_program(dut, "vxlan_rewrite", count=240)
+    frames = [(pkt.frame, pkt.egress.data) for pkt in e.model.packets.values()]
+    assert all(data == vxlan_rewrite.expected(frame) for frame, data in frames), \
+        "the model differs from scapy's recomputation"
+    assert e.scoreboard.scapy_skipped == 0 and sum(e.scoreboard.received) == len(frames)
+
+
+@cocotb.test()
+async def cuckoo_move_lookups(dut):
+    """Lookups of the keys on the move path every cycle, from four ports, while inserts force moves.
+
+    Deletes afterwards let stash entries move back into the ways under the same traffic.
+    """
+    e = await bring_up(dut, 19, [setups.cuckoo_program])
+    rng = random.Random(19)
+    depth = e.params["EXACT_DEPTH"]
+    table = e.model.stages[0].exact
+
+    # six clusters of eight keys, cluster c with its candidates in slots 2c and 2c + 1 of every
+    # way, so the later inserts of a cluster find all four candidates taken
+    clusters = []
+    for cluster in range(6):
+        members = []
+        while len(members) < 8:
+            slots = [2 * cluster + rng.randrange(2) for _ in range(4)]
+            key = key_for_slots(slots, depth, table.seed_a, table.seed_b, rng)
+            if key not in members:
+                members.append(key)
+        clusters.append(members)
+    installed = []
+    active = []
+    done = False
+
+    # the keys of the cluster under insert are looked up every cycle, which covers the moved ones
+    async def feed(port):
+        turn = port
+        source = e.sources[port]
+        while not done:
+            pool = active or installed
+            if pool and len(source.queue) < 2:
+                key = pool[turn % len(pool)]
+                turn += 3
+                source.send(mac.good(setups.tcp_frame_for_key(key)), gap=2)
+            await FallingEdge(dut.clk)
+
+    feeders = [cocotb.start_soon(feed(port)) for port in PORTS]
+    moves = []
+    data = {}
+    for members in clusters:
+        active.clear()
+        for key in members:
+            data[key] = 4 + len(data)
+            status, count = await e.lgs.exact_insert(0, key, setups.ACT_EGRESS, data[key])
+            if status == enc.ST_OK:
+                moves.append(count)
+                installed.append(key)
+                active.append(key)
+            await e.harness.cycles(20)
+    active.clear()
+
+    # deletes free way slots, so that the table can bring stash entries back into the ways
+    for key in rng.sample(installed, 8):
+        installed.remove(key)
+        # frames of the key already queued reach the stage before the delete does
+        await e.harness.cycles(200)
+        assert await e.lgs.exact_delete(0, key) == enc.ST_OK
+    await e.harness.cycles(300)
+    done = True
+    for feeder in feeders:
+        await feeder
+    await e.finish()
+    dut._log.info("moves per insert: %s, %d of %d keys installed", moves, len(moves), len(data))
+    assert sum(moves) > 0, "no insert moved a key"
+    looked_up = sum(1 for pkt in e.model.packets.values() if pkt.egress.tuser.egress_port >= 4)
+    assert looked_up == len(e.model.packets), "a packet of an installed key missed in the model"
+
+
+@cocotb.test()
+async def parse_budget_edges(dut):
+    """Frames accepted on step 31 and 32, one whose budget runs out on its last byte, one needing 33."""
+    e = Env(dut, WATCHDOG, seed=20)
+    await e.start()
+    await setups.load(e.lgs, parse_budget.program)
+    await e.lgs.wait_commit_done()
+    rng = random.Random(20)
+    maker = FrameMaker(20)
+    names = sorted(parse_budget.CASES)
+    for i in range(160):
+        port = PORTS[i % 4]
+        if i % 2:
+            e.sources[port].send(mac.good(maker.make(rng.choice(KINDS))), gap=rng.randrange(3))
+        else:
+            e.sources[port].send(mac.good(parse_budget.CASES[names[(i // 2) % len(names)]][0]),
+                                 gap=rng.randrange(3))
+    await e.finish()
+    seen = {}
+    for pkt in e.model.packets.values():
+        for name, (frame, perr) in parse_budget.CASES.items():
+            if pkt.frame == frame:
+                assert pkt.meta.perr == perr, f"{name}: model perr {pkt.meta.perr}"
+                seen[name] = seen.get(name, 0) + 1
+    assert set(seen) == set(names), f"cases seen {seen}"
+
+
+@cocotb.test()
+async def keep_zero_tlast(dut):
+    """A tlast beat with tkeep all zero on every port, between good frames."""
+    e = await bring_up(dut, 21, [setups.busy_program])
+    rng = random.Random(21)
+    maker = FrameMaker(21)
+    for i in range(120):
+        for port in PORTS:
+            frame = maker.make(rng.choice(KINDS))
+            beats = mac.keep_zero_last(frame) if i % 5 == 2 else mac.good(frame)
+            e.sources[port].send(beats, gap=rng.randrange(3))
+    await e.finish()
+    for port in PORTS:
+        assert e.model.rx_drops[port][RX_KEEP_LAST] == 24, f"port {port}: {e.model.rx_drops[port]}"
+    assert sum(e.scoreboard.received) == 4 * 96, f"received {e.scoreboard.received}"

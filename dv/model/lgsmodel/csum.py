@@ -13,6 +13,16 @@ def ones_sum(data, start=0):
     return s
 
 
+def region_sum(image, start, skip=None):
+    """Sum of image bytes from start to the end, with the two bytes at skip counted as zero."""
+    data = bytearray(image[start:])
+    if skip is not None:
+        for k in (skip, skip + 1):
+            if start <= k < len(image):
+                data[k - start] = 0
+    return ones_sum(data)
+
+
 def ipv4_header_checksum(header):
     header = bytearray(header)
     header[10:12] = b"\x00\x00"

@@ -1,7 +1,7 @@
 from dataclasses import dataclass
 
 from . import phv as P
-from .csum import ipv4_header_checksum, l4_update, ones_add, ones_sum
+from .csum import ipv4_header_checksum, l4_update, ones_add, ones_sum, region_sum
 from .fields import Layout, get
 
 HDR_ID_BITS = 6
@@ -63,29 +63,43 @@ def _image_sum(image, off, nbytes):
     return ones_sum(bytes(image[off + k] if off + k < P.IMAGE_BYTES else 0 for k in range(nbytes)))
 
 
-def apply_checksums(image, csum):
+def _address_sum(image, record):
+    if record.ip_kind == 1:
+        return _image_sum(image, record.ip_off + 12, 8)
+    if record.ip_kind == 2:
+        return _image_sum(image, record.ip_off + 8, 32)
+    return 0
+
+
+def _put_word(image, at, value):
+    for k, byte in ((0, value >> 8), (1, value & 0xFF)):
+        if at + k < P.IMAGE_BYTES:
+            image[at + k] = byte
+
+
+def apply_checksums(image, levels):
     image = bytearray(image)
-    if csum.ip_kind == 1:
-        off = csum.ip_off
-        ihl = image[off] & 0xF
-        header = bytes(image[off + k] if off + k < P.IMAGE_BYTES else 0 for k in range(4 * ihl))
-        value = ipv4_header_checksum(header)
-        for k, byte in ((10, value >> 8), (11, value & 0xFF)):
-            if off + k < P.IMAGE_BYTES:
-                image[off + k] = byte
-    if csum.l4_kind in (1, 2):
-        off = csum.l4_off
-        at = off + (16 if csum.l4_kind == 1 else 6)
+
+    # both ipv4 checksums from the incoming image; the inner one is written last
+    results = []
+    for record in levels:
+        if record.ip_kind == 1:
+            off = record.ip_off
+            ihl = image[off] & 0xF
+            header = bytes(image[off + k] if off + k < P.IMAGE_BYTES else 0 for k in range(4 * ihl))
+            results.append((off + 10, ipv4_header_checksum(header)))
+    for at, value in results:
+        _put_word(image, at, value)
+
+    # inner first, so that the outer sum covers the new inner checksum
+    for record in (levels[P.CSUM_INNER], levels[P.CSUM_OUTER]):
+        if record.l4_kind not in (1, 2):
+            continue
+        at = record.l4_off + (16 if record.l4_kind == 1 else 6)
         hc = ((image[at] if at < P.IMAGE_BYTES else 0) << 8) | (image[at + 1] if at + 1 < P.IMAGE_BYTES else 0)
-        new_sum = _image_sum(image, off, 4)
-        if csum.ip_kind == 1:
-            new_sum = ones_add(new_sum, _image_sum(image, csum.ip_off + 12, 8))
-        elif csum.ip_kind == 2:
-            new_sum = ones_add(new_sum, _image_sum(image, csum.ip_off + 8, 32))
-        value = l4_update("tcp" if csum.l4_kind == 1 else "udp", hc, csum.l4_sum, new_sum)
-        for k, byte in ((0, value >> 8), (1, value & 0xFF)):
-            if at + k < P.IMAGE_BYTES:
-                image[at + k] = byte
+        new_sum = ones_add(_address_sum(image, record), region_sum(image, record.l4_off, at))
+        value = l4_update("tcp" if record.l4_kind == 1 else "udp", hc, record.l4_sum, new_sum)
+        _put_word(image, at, value)
     return bytes(image)
 
 

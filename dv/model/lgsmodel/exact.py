@@ -66,3 +66,56 @@ class ExactTable:
         self.seed_a = seed_a & 0xFFFFFFFF
         self.seed_b = seed_b & 0xFFFFFFFF
         return ST_OK
+
+
+def _crc_pair_bits(key_value, seed_a, seed_b):
+    key = key_value.to_bytes(16, "little")
+    a, b = exact_index_pair(key, seed_a, seed_b)
+    return a | b << 32
+
+
+def key_for_slots(slots, depth, seed_a=0, seed_b=0, rng=None):
+    """A 16-byte key whose four candidate slots are `slots` (way 0 to 3).
+
+    Both CRCs are affine in the key bits, so the way index bits are a linear system over
+    GF(2) that is solved by elimination; free key bits are drawn from rng.
+    """
+    width = depth.bit_length() - 1
+    fields = [(0, width), (12, width), (32, width), (44, width)]
+    base = _crc_pair_bits(0, seed_a, seed_b)
+    columns = [_crc_pair_bits(1 << bit, seed_a, seed_b) ^ base for bit in range(128)]
+
+    # one row per constrained index bit: (key bit mask, wanted value)
+    rows = []
+    for way, (lsb, nbits) in enumerate(fields):
+        for k in range(nbits):
+            position = lsb + k
+            mask = sum(1 << bit for bit in range(128) if columns[bit] >> position & 1)
+            rows.append([mask, (slots[way] >> k & 1) ^ (base >> position & 1)])
+
+    pivots = []
+    for row in rows:
+        for pivot_bit, pivot in pivots:
+            if row[0] >> pivot_bit & 1:
+                row[0] ^= pivot[0]
+                row[1] ^= pivot[1]
+        if row[0] == 0:
+            if row[1]:
+                raise ValueError("slots cannot be reached")
+            continue
+        pivot_bit = row[0].bit_length() - 1
+        for _, other in pivots:
+            if other[0] >> pivot_bit & 1:
+                other[0] ^= row[0]
+                other[1] ^= row[1]
+        pivots.append((pivot_bit, row))
+
+    key = rng.getrandbits(128) if rng is not None else 0
+    for pivot_bit, _ in pivots:
+        key &= ~(1 << pivot_bit)
+    for pivot_bit, (mask, value) in pivots:
+        rest = mask & ~(1 << pivot_bit)
+        parity = bin(key & rest).count("1") & 1
+        if parity ^ value:
+            key |= 1 << pivot_bit
+    return key.to_bytes(16, "little")

@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 from . import encoder as enc
 from . import phv as P
 from .calls import Firmware
+from .ecc import EccCounts
 from .controller import CTRL_SLOT_OPS, Controller
 from .deparser import DeparserConfig, Egress, deparse
 from .ingress import PortIngress, frame_to_beats
@@ -96,6 +97,7 @@ class Packet:
     egress: Egress = None
     phv: P.Phv = None
     meta: P.Meta = None
+    hidden_writes: bool = False
     trace: list = field(default_factory=list)
 
 
@@ -151,6 +153,12 @@ class Config:
         return views[("stage", number)]
 
 
+def hidden_writes(deparser_cfg, parsed, final, hdr_valid):
+    """An action changed an image byte that is not emitted; the checksums still count it."""
+    return any(parsed[k] != final[k] and not hdr_valid >> deparser_cfg.hdr_id[k] & 1
+               for k in range(P.IMAGE_BYTES))
+
+
 class Model:
     """Transaction-level model of the whole block."""
 
@@ -180,6 +188,7 @@ class Model:
         self.packets_since_commit = 0
         self.trace = False
         self.now = 0
+        self.ecc = EccCounts()
         self.fw = Firmware(self.call)
 
     # controller backend
@@ -213,7 +222,9 @@ class Model:
         if self.deferred:
             self.pending_ctrl.append((stage, op_code, array, index, clear, operand))
             return None, 0
-        return self.stages[stage].control(op_code, array, index, clear, operand, self.now)
+        result = self.stages[stage].control(op_code, array, index, clear, operand, self.now)
+        self.ecc.record(self.stages[stage].faults.take_events())
+        return result
 
     # firmware calls
 
@@ -301,8 +312,11 @@ class Model:
                     st.trace = pkt.trace
                 phv = st.process(self.config.stage(bank, st.number), phv, meta)
                 st.trace = None
+                self.ecc.record(st.faults.take_events())
         pkt.phv, pkt.meta = phv, meta
-        pkt.egress = deparse(self.config.deparser(bank), meta.kind, phv, meta, pkt.frame)
+        deparser_cfg = self.config.deparser(bank)
+        pkt.egress = deparse(deparser_cfg, meta.kind, phv, meta, pkt.frame)
+        pkt.hidden_writes = hidden_writes(deparser_cfg, result.phv.image(), phv.image(), meta.hdr_valid)
         if not pkt.egress.sent:
             self.tx_drops[pkt.port][pkt.egress.drop] += 1
         self.egress[pkt.port].append(pkt.id)
@@ -316,9 +330,16 @@ class Model:
         """Execute the oldest deferred control slot in its pipeline position."""
         stage, op_code, array, index, clear, operand, expect = self.pending_ctrl.popleft()
         status, data = self.stages[stage].control(op_code, array, index, clear, operand, ts_pipe)
+        self.ecc.record(self.stages[stage].faults.take_events())
         expect.response.status = status
         expect.response.data = data if status == enc.ST_OK else 0
         return expect
+
+    def scrub_slot(self, index):
+        """A scrub slot at its place in the pipeline order."""
+        for st in self.stages:
+            st.scrub(index)
+            self.ecc.record(st.faults.take_events())
 
     def run(self, order):
         """Process a whole pipeline order: packet ids, dicts with id and time stamps, or 'ctrl'."""

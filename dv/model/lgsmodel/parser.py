@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 from . import phv as P
-from .csum import ones_add, ones_sum
+from .csum import ones_add, ones_sum, region_sum
 from .fields import Layout
 
 PARSE_ENTRIES = 128
@@ -33,7 +33,7 @@ ENTRY = Layout(
 
 GLOBAL = Layout(("init_state", 0, 8), ("init_off0", 8, 8), ("init_off1", 16, 8),
                 ("share0", 24, 6), ("share1", 30, 6), ("share2", 36, 6), ("share3", 42, 6))
-GLOBAL_RESET = GLOBAL.pack(share0=8, share1=8, share2=8, share3=8)
+GLOBAL_RESET = GLOBAL.pack(share0=16, share1=16, share2=16, share3=16)
 
 
 def fx(dst, size, off):
@@ -128,8 +128,8 @@ def parse(cfg, frame, port, ts_ingress=0, epoch=0):
     g = cfg.glob
     state, cursor, off0, off1 = g["init_state"], 0, g["init_off0"], g["init_off1"]
     depth = [0] * STACKS
-    addr_sum = 0
-    port_sum = 0
+    level = P.CSUM_OUTER
+    addr_sum = [0, 0]
     perr = P.PERR_NONE
     steps = 0
     trace = []
@@ -205,18 +205,19 @@ def parse(cfg, frame, port, ts_ingress=0, epoch=0):
 
         # checksum role
         role = e["csum"]
-        if role == CSUM_IPV4:
-            meta.csum.ip_kind, meta.csum.ip_off = 1, hdr & 0xFF
-            addr_sum = win.span_sum(cursor + 12, 8)
-            meta.csum.l4_kind, meta.csum.l4_off, port_sum = 0, 0, 0
-        elif role == CSUM_IPV6:
-            meta.csum.ip_kind, meta.csum.ip_off = 2, hdr & 0xFF
-            addr_sum = win.span_sum(cursor + 8, 32)
-            meta.csum.l4_kind, meta.csum.l4_off, port_sum = 0, 0, 0
+        if role in (CSUM_IPV4, CSUM_IPV6):
+            if meta.csum[level].l4_kind and level == P.CSUM_OUTER:
+                level = P.CSUM_INNER
+            record = meta.csum[level]
+            record.ip_kind = 1 if role == CSUM_IPV4 else 2
+            record.ip_off, record.l4_kind, record.l4_off = hdr & 0xFF, 0, 0
+            if role == CSUM_IPV4:
+                addr_sum[level] = win.span_sum(cursor + 12, 8)
+            else:
+                addr_sum[level] = win.span_sum(cursor + 8, 32)
         elif role in (CSUM_TCP, CSUM_UDP):
-            meta.csum.l4_kind = 1 if role == CSUM_TCP else 2
-            meta.csum.l4_off = hdr & 0xFF
-            port_sum = win.span_sum(cursor, 4)
+            meta.csum[level].l4_kind = 1 if role == CSUM_TCP else 2
+            meta.csum[level].l4_off = hdr & 0xFF
 
         if e["stack_en"]:
             depth[e["stack_id"]] += 1
@@ -230,7 +231,14 @@ def parse(cfg, frame, port, ts_ingress=0, epoch=0):
             perr = P.PERR_BUDGET
             break
 
-    meta.csum.l4_sum = ones_add(addr_sum, port_sum)
+    # l4 sums over the finished image, each without its own checksum field
+    image = phv.image()
+    for number, record in enumerate(meta.csum):
+        if record.l4_kind:
+            skip = record.l4_off + (16 if record.l4_kind == 1 else 6)
+            record.l4_sum = ones_add(addr_sum[number], region_sum(image, record.l4_off, skip))
+        else:
+            record.l4_sum = 0
     meta.payload_off = cursor
     meta.perr = perr
     policy = None

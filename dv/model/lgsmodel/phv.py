@@ -79,6 +79,10 @@ def cnt_phv_bytes(cid):
     return [BASE_W + 4 * idx + k for k in range(4)]
 
 
+CSUM_OUTER = 0
+CSUM_INNER = 1
+
+
 @dataclass
 class CsumInfo:
     ip_kind: int = 0
@@ -99,7 +103,7 @@ class Meta:
     frame_len: int = 0
     ts_ingress: int = 0
     ts_pipe: int = 0
-    csum: CsumInfo = field(default_factory=CsumInfo)
+    csum: list = field(default_factory=lambda: [CsumInfo(), CsumInfo()])
 
 
 class Phv:

@@ -1,5 +1,6 @@
 from operator import itemgetter
 
+from . import ecc
 from . import phv as P
 from .crc import hash_pair
 from .encoder import ST_BAD_OPCODE, ST_ECC_ERROR, ST_OK
@@ -179,10 +180,15 @@ def alu(opcode, a, b, bf, width):
 
 
 def apply_ops(word, phv_in, data, hash0, hash1):
-    out = phv_in.copy()
+    """Operations of one word; the highest slot that writes a container decides its value."""
+    winners = {}
     for o in word.ops:
-        if o["opcode"] == ALU_NOP or o["opcode"] > ALU_MAX:
+        if o["opcode"] == ALU_NOP or o["opcode"] > ALU_MAX or P.cnt_split(o["dst"])[0] == 3:
             continue
+        winners[o["dst"]] = o
+
+    out = phv_in.copy()
+    for dst, o in winners.items():
         w = o["width_m1"] + 1
         m = (1 << w) - 1
         src = o["src"]
@@ -201,9 +207,9 @@ def apply_ops(word, phv_in, data, hash0, hash1):
         else:
             bf = 0
         bf &= M32
-        a = (_read(phv_in, o["dst"]) >> o["lsb"]) & m
+        a = (_read(phv_in, dst) >> o["lsb"]) & m
         r = alu(o["opcode"], a, bf & m, bf, w)
-        _write_field(out, o["dst"], o["lsb"], w, r)
+        _write_field(out, dst, o["lsb"], w, r)
     return out
 
 
@@ -287,6 +293,7 @@ class Stage:
         self.counters = {}
         self.meters = {}
         self.dbe = {"salu0": set(), "salu1": set(), "counter": set(), "meter": set()}
+        self.faults = ecc.Faults()
         self.trace = None
 
     # lookups
@@ -324,7 +331,12 @@ class Stage:
         key = self.key(cfg, phv)
         hash0, hash1 = hash_pair(key, cfg.hash["mask"], cfg.hash["seed0"], cfg.hash["seed1"])
         action, data, source, tcam_index = self.resolve(cfg, key)
-        word = cfg.word(action)
+        self._exact_lookup_event(key[:16])
+        copy = 1 + (meta.epoch & 1)
+        if self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, action)) == ecc.DBE:
+            word = cfg.word(cfg.policy["error_action"])
+        else:
+            word = cfg.word(action)
         out = apply_ops(word, phv, data, hash0, hash1)
         meta.hdr_valid = (meta.hdr_valid & ~word.hdr_clear | word.hdr_set) & (2**64 - 1)
 
@@ -335,6 +347,7 @@ class Stage:
             index = self._index(ctl["index"], phv, data, hash0, hash1, self.salu_depth)
             opnd = [data if P.cnt_split(c)[0] == 3 else phv.get(c) for c in (ctl["opnd0"], ctl["opnd1"])]
             program = cfg.programs[4 * a + ctl["program"]]
+            self.faults.read(self.number, "salu%d" % a, index, correct=True)
             if index in self.dbe["salu%d" % a]:
                 value = 0
             else:
@@ -346,12 +359,14 @@ class Stage:
         cm = word.cntmtr
         if cm["cnt_en"]:
             index = self._index(cm["cnt_index"], phv, data, hash0, hash1, COUNTERS)
+            self.faults.read(self.number, ecc.COUNTER, index, correct=True)
             if index not in self.dbe["counter"]:
                 packets, nbytes = self.counters.get(index, (0, 0))
                 self.counters[index] = ((packets + 1) % 2**64, (nbytes + meta.frame_len) % 2**64)
         if cm["mtr_en"]:
             index = self._index(cm["mtr_index"], phv, data, hash0, hash1, METERS)
             color_in = GREEN if P.cnt_split(cm["color_src"])[0] == 3 else phv.get(cm["color_src"]) & 3
+            self.faults.read(self.number, ecc.METER, index, correct=True)
             if index in self.dbe["meter"]:
                 color = RED
             else:
@@ -376,28 +391,34 @@ class Stage:
         if op_code in (CTRL_REG_READ, CTRL_REG_WRITE):
             regs, bad = self.regs[array], self.dbe["salu%d" % array]
             index %= self.salu_depth
+            self.faults.read(self.number, "salu%d" % array, index, correct=op_code == CTRL_REG_WRITE)
             status = ST_ECC_ERROR if index in bad else ST_OK
             old = regs.get(index, 0) if status == ST_OK else 0
             if op_code == CTRL_REG_WRITE:
                 regs[index] = operand & (2**64 - 1)
                 bad.discard(index)
+                self.faults.repair("salu%d" % array, index)
             return status, old
         if op_code == CTRL_CNT_READ:
             index %= COUNTERS
+            self.faults.read(self.number, ecc.COUNTER, index, correct=bool(clear))
             bad = self.dbe["counter"]
             status = ST_ECC_ERROR if index in bad else ST_OK
             packets, nbytes = self.counters.get(index, (0, 0)) if status == ST_OK else (0, 0)
             if clear:
                 self.counters[index] = (0, 0)
                 bad.discard(index)
+                self.faults.repair(ecc.COUNTER, index)
             return status, packets | nbytes << 64
         if op_code == CTRL_METER_CFG:
             index %= METERS
             self.meters.setdefault(index, Meter()).configure(operand, time)
             self.dbe["meter"].discard(index)
+            self.faults.repair(ecc.METER, index)
             return ST_OK, 0
         if op_code == CTRL_METER_READ:
             index %= METERS
+            self.faults.read(self.number, ecc.METER, index, correct=True)
             if index in self.dbe["meter"]:
                 return ST_ECC_ERROR, 0
             return ST_OK, self.meters.setdefault(index, Meter()).read(time)
@@ -406,3 +427,30 @@ class Stage:
     def inject_dbe(self, unit, index):
         """Mark a stateful, counter or meter word uncorrectable ('salu0', 'salu1', 'counter', 'meter')."""
         self.dbe[unit].add(index)
+
+    def _exact_lookup_event(self, key):
+        """One event per lookup, for the first damaged candidate in way order, uncorrectable first."""
+        found = [(way, self.faults.kind.get((ecc.EXACT, ecc.exact_index(way, slot))))
+                 for way, slot in enumerate(self.exact.slots(key))]
+        found = [(way, kind) for way, kind in found if kind is not None]
+        if found:
+            way, _ = min(found, key=lambda item: (item[1] != ecc.DBE, item[0]))
+            self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, self.exact.slots(key)[way]))
+
+    def plant(self, unit, index, kind):
+        """A planted bit error, counted on every read; index as in ECC_DBE_LOC."""
+        self.faults.plant(unit, index, kind)
+        if kind == ecc.DBE and unit in self.dbe:
+            self.dbe[unit].add(index)
+
+    def scrub(self, index):
+        """One scrub slot: every ECC-protected RAM read at the index modulo its depth."""
+        for way in range(4):
+            self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, index % self.exact.depth),
+                             correct=True)
+        for copy in range(3):
+            self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, index % ACTION_WORDS),
+                             correct=True)
+        for unit, depth in ((ecc.SALU0, self.salu_depth), (ecc.SALU1, self.salu_depth),
+                            (ecc.COUNTER, COUNTERS), (ecc.METER, METERS)):
+            self.faults.read(self.number, unit, index % depth, correct=True)

@@ -7,9 +7,10 @@ from scapy.layers.vxlan import VXLAN
 from scapy.packet import Raw
 
 from lgsmodel import Model, Recorder, encoder as enc, phv as P
+from lgsmodel.parser import parse
 from test_stateful import Rfc2698
 from tests.cases import basic_graph as G
-from tests.cases import ecmp, meter_classes, random_program, syn_counter, vxlan_acl
+from tests.cases import ecmp, meter_classes, parse_budget, random_program, syn_counter, vxlan_acl, vxlan_rewrite
 
 MAC = dict(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 
@@ -21,7 +22,7 @@ def configured(case):
 
 
 def test_every_program_encodes_and_is_accepted():
-    for case in (G, vxlan_acl, syn_counter, meter_classes, ecmp, random_program):
+    for case in (G, vxlan_acl, syn_counter, meter_classes, ecmp, random_program, vxlan_rewrite, parse_budget):
         assert case.DESCRIPTION.strip()
         rec = Recorder()
         case.program(rec)
@@ -149,6 +150,17 @@ def test_case_traffic():
         results = [m.packet(port, frame, ts_pipe=10 * n) for n, (port, frame) in enumerate(case.traffic(rng, 100))]
         assert all(r.meta.perr == P.PERR_NONE for r in results), case.__name__
         assert any(r.egress.sent for r in results), case.__name__
+
+
+def test_parse_budget_cases():
+    m = configured(parse_budget)
+    for name, (frame, perr) in parse_budget.CASES.items():
+        pkt = m.packet(0, frame)
+        assert (pkt.meta.perr, pkt.meta.kind) == (perr, P.SLOT_PKT), name
+        assert pkt.egress.data == frame[:14] + frame[pkt.meta.payload_off:], name
+    assert m.perr_counts[P.PERR_BUDGET] == 2
+    steps = {name: parse(m.config.parser(1), frame, 0).steps for name, (frame, _) in parse_budget.CASES.items()}
+    assert steps == {"accept_on_31": 31, "accept_on_32": 32, "budget_on_last_byte": 32, "needs_33": 32}
 
 
 def test_random_program_is_reproducible_and_reaches_every_table():

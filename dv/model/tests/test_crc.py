@@ -40,3 +40,18 @@ def test_hash_pair_mask_and_order():
 
 def test_known_value():
     assert crc.crc32(b"123456789") == 0xCBF43926
+
+
+def test_key_for_slots_reaches_every_way():
+    import random
+
+    from lgsmodel.exact import ExactTable, key_for_slots
+
+    rng = random.Random(3)
+    for depth in (256, 1024, 4096):
+        table = ExactTable(depth)
+        table.seed_a, table.seed_b = rng.getrandbits(32), rng.getrandbits(32)
+        for _ in range(20):
+            slots = [rng.randrange(depth) for _ in range(4)]
+            key = key_for_slots(slots, depth, table.seed_a, table.seed_b, rng)
+            assert table.slots(key) == slots

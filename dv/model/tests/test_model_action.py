@@ -62,19 +62,42 @@ def test_sources():
         0xBEE, 0x112233, 0xCAFE, 0x01020304, 0x5A, 0, 0, 0]
 
 
-def test_higher_slot_wins_per_bit_and_reads_input():
+def test_highest_slot_decides_the_whole_container():
     phv = phv_with(w5=0x0000_00FF)
     out = run([
         S.op(S.ALU_SET, W5, lsb=0, width=16, src=0x1234),
         S.op(S.ALU_ADD, W5, lsb=8, width=8, src=1),
         S.op(S.ALU_SET, P.W(6), src_kind=S.SRC_CONTAINER, src=W5),
     ], phv)
-    # slot 1 reads A from the input (0x00) and overwrites bits 15:8 only
-    assert out.get(W5) == 0x0000_0134
+    # slot 1 inserts 0x01 into bits 15:8 of the input value, and slot 0 is discarded
+    assert out.get(W5) == 0x0000_01FF
     assert out.get(P.W(6)) == 0x0000_00FF
 
     out = run([(31, S.op(S.ALU_SET, W5, src=1)), (2, S.op(S.ALU_SET, W5, src=2))], P.Phv())
     assert out.get(W5) == 1
+
+    # disjoint fields of one container from two slots: only the higher one lands
+    out = run([S.op(S.ALU_SET, H3, lsb=0, width=4, src=0xA), S.op(S.ALU_SET, H3, lsb=8, width=4, src=0xB)],
+              phv_with(h3=0x5555))
+    assert out.get(H3) == 0x5B55
+
+
+def test_lower_slots_of_other_containers_stay():
+    phv = phv_with(w5=0x1111_1111, b7=0x22)
+    out = run([(3, S.op(S.ALU_SET, B7, lsb=4, width=4, src=0xF)),
+               (9, S.op(S.ALU_XOR, W5, lsb=16, width=16, src=0xFFFF)),
+               (5, S.op(S.ALU_SET, H3, src=0x4444))], phv)
+    assert (out.get(W5), out.get(H3), out.get(B7)) == (0xEEEE_1111, 0x4444, 0xF2)
+
+
+def test_slots_without_a_write_name_no_container():
+    # a nop, a reserved opcode or a class 3 destination in a higher slot leaves a lower write alone
+    phv = phv_with(w5=7)
+    out = run([(0, S.op(S.ALU_SET, W5, lsb=8, width=8, src=0x3C)),
+               (4, S.OP.pack(opcode=S.ALU_NOP, dst=W5, width_m1=31, src=1)),
+               (6, S.OP.pack(opcode=13, dst=W5, width_m1=31, src=1)),
+               (8, S.op(S.ALU_SET, P.cnt_id(3, 5), src=1))], phv)
+    assert out.get(W5) == 0x3C07
 
 
 def test_field_clipped_at_container_width():

@@ -8,7 +8,7 @@ from scapy.layers.vxlan import VXLAN
 from scapy.packet import Raw
 
 from lgsmodel import Model, phv as P
-from lgsmodel.parser import ParserConfig, parse, parse_entry
+from lgsmodel.parser import CSUM_IPV4, CSUM_IPV6, CSUM_TCP, CSUM_UDP, ParserConfig, parse, parse_entry
 from tests.cases import basic_graph as G
 
 MAC = dict(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
@@ -88,8 +88,10 @@ def test_fields_land_in_containers():
     assert phv.get(P.W(G.word("vlan1"))) >> 16 == 0x456
     assert phv.get(P.B(P.B_INGRESS_PORT)) == 2 and phv.get(P.B(P.B_EGRESS_PORT)) == 2
     assert pkt.meta.payload_off == 14 + 8 + 20 + 20
-    assert pkt.meta.csum.ip_kind == 1 and pkt.meta.csum.ip_off == 40
-    assert pkt.meta.csum.l4_kind == 1 and pkt.meta.csum.l4_off == 112
+    outer, inner = pkt.meta.csum
+    assert outer.ip_kind == 1 and outer.ip_off == 40
+    assert outer.l4_kind == 1 and outer.l4_off == 112
+    assert (inner.ip_kind, inner.l4_kind, inner.l4_sum) == (0, 0, 0)
 
 
 def _error_frames():
@@ -201,7 +203,78 @@ def test_checksum_bookkeeping_sum():
     m = basic_model()
     frame = bytes(Ether(**MAC) / IP(src="1.2.3.4", dst="5.6.7.8") / UDP(sport=0x0102, dport=0x0304) / Raw(b"x" * 30))
     pkt = m.packet(0, frame)
-    total = 0x0102 + 0x0304 + 0x0506 + 0x0708 + 0x0102 + 0x0304
+    # addresses, then the udp header from the image without its checksum: ports and length 8 + 30
+    total = 0x0102 + 0x0304 + 0x0506 + 0x0708 + 0x0102 + 0x0304 + 38
     total = (total & 0xFFFF) + (total >> 16)
-    assert pkt.meta.csum.l4_sum == total
-    assert pkt.meta.csum.l4_kind == 2 and pkt.meta.csum.l4_off == 132
+    outer = pkt.meta.csum[P.CSUM_OUTER]
+    assert outer.l4_sum == total
+    assert outer.l4_kind == 2 and outer.l4_off == 132
+    assert pkt.meta.csum[P.CSUM_INNER].l4_kind == 0
+
+
+def test_checksum_levels_of_vxlan():
+    m = basic_model()
+    inner = Ether(**MAC) / IP(src="9.9.9.9", dst="8.8.8.8") / TCP(sport=7, dport=80) / Raw(b"i" * 12)
+    frame = bytes(Ether(**MAC) / IP(src="1.2.3.4", dst="5.6.7.8") / UDP(sport=5000, dport=4789)
+                  / VXLAN(vni=3) / inner)
+    pkt = m.packet(0, frame)
+    outer, inner_level = pkt.meta.csum
+    assert (outer.ip_kind, outer.ip_off, outer.l4_kind, outer.l4_off) == (1, 40, 2, 132)
+    assert (inner_level.ip_kind, inner_level.ip_off, inner_level.l4_kind, inner_level.l4_off) == (1, 164, 1, 184)
+
+    # the outer sum covers every image byte from the udp header on, the inner one from the tcp header on
+    image = pkt.phv.image()
+
+    def words(data):
+        data = bytes(data) + bytes(len(data) % 2)
+        total = sum(int.from_bytes(data[i:i + 2], "big") for i in range(0, len(data), 2))
+        while total >> 16:
+            total = (total & 0xFFFF) + (total >> 16)
+        return total
+
+    def fold(*parts):
+        total = sum(parts)
+        while total >> 16:
+            total = (total & 0xFFFF) + (total >> 16)
+        return total
+
+    outer_region = bytearray(image[132:])
+    outer_region[6:8] = b"\x00\x00"
+    assert outer.l4_sum == fold(words(frame[26:34]), words(outer_region))
+    inner_region = bytearray(image[184:])
+    inner_region[16:18] = b"\x00\x00"
+    assert inner_level.l4_sum == fold(words(image[176:184]), words(inner_region))
+
+
+def _level_graph():
+    """Tiny graph: each header is 8 bytes and names its checksum role in its first byte."""
+    roles = {1: CSUM_IPV4, 2: CSUM_IPV6, 3: CSUM_TCP, 4: CSUM_UDP}
+    entries = {}
+    for index, (first, role) in enumerate(roles.items()):
+        entries[index] = parse_entry(value_state=1, value_la=first << 24, mask_la=0xFF00_0000, csum=role,
+                                     run_len=8, run_dst=0, stack_en=1, stack_id=0, stack_stride=8,
+                                     stack_max=8, shift=8, next_state=1)
+    entries[len(roles)] = parse_entry(value_state=1, value_la=0, mask_la=0xFF00_0000, accept=1)
+    return ParserConfig(entries, {}, 1)
+
+
+def _levels(cfg, kinds):
+    frame = b"".join(bytes([k]) + bytes(range(1, 8)) for k in kinds) + bytes(200)
+    return [(r.ip_kind, r.ip_off, r.l4_kind, r.l4_off) for r in parse(cfg, frame, 0).meta.csum]
+
+
+def test_checksum_level_rule():
+    cfg = _level_graph()
+    ip4, ip6, tcp, udp = 1, 2, 3, 4
+    assert _levels(cfg, [ip4, udp]) == [(1, 0, 2, 8), (0, 0, 0, 0)]
+    # ip in ip with no l4 between replaces the ip of the current level
+    assert _levels(cfg, [ip4, ip6, tcp]) == [(2, 8, 1, 16), (0, 0, 0, 0)]
+    assert _levels(cfg, [ip4, udp, ip4, tcp]) == [(1, 0, 2, 8), (1, 16, 1, 24)]
+    # a third ip after the inner l4 replaces the inner level
+    assert _levels(cfg, [ip6, udp, ip4, udp, ip4]) == [(2, 0, 2, 8), (1, 32, 0, 0)]
+    assert _levels(cfg, [ip4, udp, ip4, udp, ip6, tcp]) == [(1, 0, 2, 8), (2, 32, 1, 40)]
+    # an l4 with no ip before it, and a second l4 on one level
+    assert _levels(cfg, [udp, tcp]) == [(0, 0, 1, 8), (0, 0, 0, 0)]
+    # the l4 sum of a level without l4 is zero, and so are unused levels
+    frame = bytes([ip4]) + bytes(range(1, 8)) + bytes(200)
+    assert [r.l4_sum for r in parse(cfg, frame, 0).meta.csum] == [0, 0]

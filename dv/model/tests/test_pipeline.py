@@ -6,10 +6,11 @@ from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
-from lgsmodel import Model, encoder as enc, ingress as I, phv as P
+from lgsmodel import Model, csum, encoder as enc, ingress as I, phv as P
 from lgsmodel import stage as S
 from lgsmodel.ingress import Beat, frame_to_beats
 from tests.cases import basic_graph as G
+from tests.cases import vxlan_rewrite
 
 MAC = dict(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 
@@ -21,20 +22,27 @@ def basic():
 
 
 def test_rewrites_give_scapy_checksums():
-    """Actions rewrite addresses, ports and TTL; the egress must equal scapy's full recomputation."""
-    m = basic()
+    """Actions rewrite addresses, ports and TTL; the egress must equal scapy's full recomputation.
+
+    TCP and UDP frames go to separate models, because a port write into the image bytes of the
+    other protocol would be summed although it is not emitted.
+    """
     rng = random.Random(31)
     new_src, new_dst, new_port, ttl = 0xC0A80101, 0x0A000002, 0x1F90, 7
-    m.fw.action_word(0, 1, S.action_word([
-        S.op(S.ALU_SET, P.W(G.word("ipv4", 12)), src=new_src),
-        S.op(S.ALU_SET, P.W(G.word("ipv4", 16)), src_kind=S.SRC_ACTION_DATA),
-        S.op(S.ALU_SET, P.W(G.word("ipv4", 8)), lsb=24, width=8, src=ttl),
-        S.op(S.ALU_SET, P.W(G.word("tcp")), lsb=16, width=16, src=new_port),
-        S.op(S.ALU_SET, P.W(G.word("udp")), lsb=0, width=16, src=new_port),
-        S.op(S.ALU_ADD, P.W(G.word("ipv6", 36)), src=1),
-    ]))
-    m.fw.stage_policy(0, default_action=1, default_data=new_dst)
-    m.fw.commit()
+    models = {}
+    for name, port_op in (("tcp", S.op(S.ALU_SET, P.W(G.word("tcp")), lsb=16, width=16, src=new_port)),
+                          ("udp", S.op(S.ALU_SET, P.W(G.word("udp")), lsb=0, width=16, src=new_port))):
+        m = basic()
+        m.fw.action_word(0, 1, S.action_word([
+            S.op(S.ALU_SET, P.W(G.word("ipv4", 12)), src=new_src),
+            S.op(S.ALU_SET, P.W(G.word("ipv4", 16)), src_kind=S.SRC_ACTION_DATA),
+            S.op(S.ALU_SET, P.W(G.word("ipv4", 8)), lsb=24, width=8, src=ttl),
+            port_op,
+            S.op(S.ALU_ADD, P.W(G.word("ipv6", 36)), src=1),
+        ]))
+        m.fw.stage_policy(0, default_action=1, default_data=new_dst)
+        m.fw.commit()
+        models[name] = m
     zero_udp = ffff_udp = 0
     for n in range(300):
         payload = Raw(bytes(rng.randrange(256) for _ in range(rng.randrange(20, 80))))
@@ -50,7 +58,7 @@ def test_rewrites_give_scapy_checksums():
             if rng.random() < 0.2:
                 l4.chksum = 0
         frame = bytes(Ether(**MAC) / ip / l4 / payload)
-        pkt = m.packet(0, frame)
+        pkt = models["tcp" if isinstance(l4, TCP) else "udp"].packet(0, frame)
 
         want = Ether(frame)
         if v6:
@@ -308,3 +316,31 @@ def test_exact_insert_full_needs_a_full_stash():
     assert exp.moves_max == 8 and exp.allowed == set()
     assert exp.check(enc.Response(enc.ST_OK, moves=8, opcode=enc.OP_EXACT_INSERT))
     assert not exp.check(enc.Response(enc.ST_FULL, opcode=enc.OP_EXACT_INSERT))
+
+
+def test_vxlan_rewrites_keep_both_checksum_levels():
+    """Outer and inner fields rewritten; scapy recomputes every checksum of the expected frame."""
+    m = Model(num_stages=2)
+    vxlan_rewrite.program(m.fw)
+    rng = random.Random(41)
+    zero_outer = 0
+    for n, (port, frame) in enumerate(vxlan_rewrite.traffic(rng, 200)):
+        pkt = m.packet(port, frame)
+        assert pkt.egress.data == vxlan_rewrite.expected(frame), (n, Ether(frame).summary())
+        assert not pkt.hidden_writes
+        zero_outer += Ether(frame)[UDP].chksum == 0
+    assert zero_outer > 10
+
+
+def test_hidden_writes_are_summed_and_flagged():
+    """A port written into the UDP image bytes of a TCP frame changes the TCP checksum."""
+    m = basic()
+    m.fw.action_word(0, 1, S.action_word([S.op(S.ALU_SET, P.W(G.word("udp")), src=0x12345678)]))
+    m.fw.stage_policy(0, default_action=1)
+    m.fw.commit()
+    frame = bytes(Ether(**MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=1, dport=2) / Raw(b"t" * 20))
+    pkt = m.packet(0, frame)
+    assert pkt.hidden_writes
+    assert pkt.egress.data[:50] == frame[:50] and pkt.egress.data[52:] == frame[52:]
+    old = int.from_bytes(frame[50:52], "big")
+    assert int.from_bytes(pkt.egress.data[50:52], "big") == csum.rfc1624_update(old, 0, 0x1234 + 0x5678)

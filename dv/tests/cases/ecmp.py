@@ -24,9 +24,8 @@ def program(fw):
     fw.xbar_select(STAGE, G.key_select({k: n for k, n in enumerate(G.five_tuple_bytes())}))
     fw.hash_cfg(STAGE, seed0=SEED, mask=MASK)
 
-    # the higher slot wins bits 1:0, the lower one clears the rest
+    # bits 7:2 of the egress port come from the parser, which wrote the ingress port (0 to 3)
     fw.action_word(STAGE, ACTION_ECMP, S.action_word([
-        S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src=0),
         S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), lsb=0, width=2, src_kind=S.SRC_HASH0, shift=SHIFT),
     ]))
     fw.stage_policy(STAGE, default_action=ACTION_ECMP)

@@ -13,9 +13,9 @@ ACTIONS = 16
 TCAM_ROWS = 12
 METER_COUNT = 8
 
-# containers that are never emitted, and header fields that are
-SCRATCH = ([P.B(i) for i in range(8, 16)] + [P.H(i) for i in range(8, 16)]
-           + [P.W(i) for i in range(53, 64)])
+# containers that are never emitted, and header fields that are; W containers are all image
+# bytes, which the L4 checksums cover, so scratch stays in B and H
+SCRATCH = [P.B(i) for i in range(8, 16)] + [P.H(i) for i in range(8, 16)]
 FIELDS = [
     (P.W(G.word("ipv4", 8)), 24, 8),
     (P.W(G.word("ipv4")), 16, 8),

@@ -1,0 +1,92 @@
+from dataclasses import dataclass
+
+M32 = 0xFFFFFFFF
+
+# lgs_ecc_unit_e
+EXACT = "exact"
+ACTION = "action"
+SALU0 = "salu0"
+SALU1 = "salu1"
+COUNTER = "counter"
+METER = "meter"
+UNIT_CODE = {EXACT: 0, ACTION: 1, SALU0: 2, SALU1: 3, COUNTER: 4, METER: 5}
+SOURCE_ORDER = (EXACT, ACTION, SALU0, SALU1, COUNTER, METER)
+
+SBE = "sbe"
+DBE = "dbe"
+
+
+def exact_index(way, slot):
+    return way << 12 | slot
+
+
+def action_index(copy, word):
+    return copy << 8 | word
+
+
+@dataclass
+class Event:
+    stage: int
+    unit: str
+    index: int
+    dbe: bool
+
+
+class EccCounts:
+    """ECC_SBE, ECC_DBE and ECC_DBE_LOC as the model expects them.
+
+    Every event is counted, however many fall in one cycle. The location register follows
+    the last uncorrectable event in pipeline order, stage order and source order, which
+    matches the block when uncorrectable events are not closer together than a stage.
+    """
+
+    def __init__(self):
+        self.sbe = 0
+        self.dbe = 0
+        self.dbe_loc = 0
+        self.events = []
+
+    def record(self, events):
+        for event in events:
+            self.events.append(event)
+            if event.dbe:
+                self.dbe = min(self.dbe + 1, M32)
+                self.dbe_loc = (1 << 31 | (event.stage & 0xF) << 24 | UNIT_CODE[event.unit] << 16
+                                | (event.index & 0xFFFF))
+            else:
+                self.sbe = min(self.sbe + 1, M32)
+
+    def clear_sbe(self):
+        self.sbe = 0
+
+    def clear_dbe(self):
+        self.dbe = 0
+
+
+class Faults:
+    """Planted bit errors of one stage, keyed by (unit, index) as ECC_DBE_LOC names them."""
+
+    def __init__(self):
+        self.kind = {}
+        self.events = []
+
+    def plant(self, unit, index, kind):
+        self.kind[(unit, index)] = kind
+
+    def repair(self, unit, index):
+        self.kind.pop((unit, index), None)
+
+    def read(self, stage, unit, index, correct=False):
+        """A read of one word: report its error, and with correct a single-bit one is rewritten."""
+        kind = self.kind.get((unit, index))
+        if kind is None:
+            return None
+        self.events.append(Event(stage, unit, index, kind == DBE))
+        if correct and kind == SBE:
+            del self.kind[(unit, index)]
+        return kind
+
+    def take_events(self):
+        events, self.events = self.events, []
+        events.sort(key=lambda e: SOURCE_ORDER.index(e.unit))
+        return events

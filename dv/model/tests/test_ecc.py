@@ -1,0 +1,113 @@
+from scapy.layers.inet import IP, TCP
+from scapy.layers.l2 import Ether
+from scapy.packet import Raw
+
+from lgsmodel import Model, ecc
+from lgsmodel import phv as P
+from lgsmodel import stage as S
+from tests.cases import basic_graph as G
+
+FRAME = bytes(Ether(**G.MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=5, dport=6) / Raw(b"e" * 20))
+INDEX = 7
+ACTION = 3
+
+
+def counting_model():
+    """Every packet counts, and adds one to register INDEX of array 0, in both stages."""
+    m = Model(num_stages=2)
+    G.program(m.fw)
+    add_one = S.salu_update(lo_op=2, lo_src=2, out=2)
+    for stage in range(2):
+        m.fw.salu_program(stage, 0, 0, S.salu_program((add_one,) * 4, k0=1))
+        m.fw.stage_policy(stage, default_action=ACTION, default_data=INDEX, error_action=9)
+        m.fw.action_word(stage, ACTION, S.action_word(
+            [S.op(S.ALU_SET, P.B(20), src=0x33)],
+            salu0=S.salu_ctl(0, S.index_sel(S.IDX_ACTION_DATA)),
+            cntmtr=S.cntmtr_ctl(cnt_index=S.index_sel(S.IDX_ACTION_DATA))))
+        m.fw.action_word(stage, 9, S.action_word([S.op(S.ALU_SET, P.B(20), src=0x99)]))
+    m.fw.commit()
+    return m
+
+
+def counts(m):
+    return m.ecc.sbe, m.ecc.dbe
+
+
+def test_every_event_of_a_slot_is_counted():
+    m = counting_model()
+    m.stages[0].plant(ecc.SALU0, INDEX, ecc.SBE)
+    m.stages[0].plant(ecc.COUNTER, INDEX, ecc.SBE)
+    m.stages[1].plant(ecc.COUNTER, INDEX, ecc.DBE)
+    m.packet(0, FRAME)
+    assert counts(m) == (2, 1)
+    assert m.ecc.dbe_loc == 1 << 31 | 1 << 24 | 4 << 16 | INDEX
+
+    # the read-modify-write rewrote the corrected words, the uncorrectable one stays
+    m.packet(1, FRAME)
+    assert counts(m) == (2, 2)
+    assert m.reg(0, 0, INDEX) == 2 and m.counter(0, INDEX) == (2, 2 * len(FRAME))
+    assert m.counter(1, INDEX) == (0, 0)
+
+
+def test_exact_lookup_reports_one_candidate_until_scrubbed():
+    m = counting_model()
+    # no key selection is configured, so every key byte is PHV byte 0, the ingress port
+    key = bytes(16)
+    slots = m.stages[0].exact.slots(key)
+    m.stages[0].plant(ecc.EXACT, ecc.exact_index(2, slots[2]), ecc.SBE)
+    m.stages[0].plant(ecc.EXACT, ecc.exact_index(3, slots[3]), ecc.SBE)
+    for _ in range(3):
+        m.packet(0, FRAME)
+    assert counts(m) == (3, 0)
+    assert [e.index >> 12 for e in m.ecc.events] == [2, 2, 2]
+
+    # an uncorrectable candidate is reported ahead of a corrected one in a lower way
+    m.stages[0].plant(ecc.EXACT, ecc.exact_index(3, slots[3]), ecc.DBE)
+    m.packet(0, FRAME)
+    assert counts(m) == (3, 1) and m.ecc.events[-1].index >> 12 == 3
+
+    m.scrub_slot(slots[2])
+    m.scrub_slot(slots[3])
+    assert counts(m) == (4, 2)
+    assert list(m.stages[0].faults.kind) == [(ecc.EXACT, ecc.exact_index(3, slots[3]))]
+
+
+def test_damaged_action_word_runs_the_error_word():
+    m = counting_model()
+    copy = 1 + (m.epoch & 1)
+    m.stages[1].plant(ecc.ACTION, ecc.action_index(copy, ACTION), ecc.DBE)
+    pkt = m.packet(0, FRAME)
+    assert pkt.phv.get(P.B(20)) == 0x99
+    assert counts(m) == (0, 1)
+    assert m.ecc.dbe_loc == 1 << 31 | 1 << 24 | 1 << 16 | copy << 8 | ACTION
+    # the error word starts no stateful unit
+    assert m.reg(1, 0, INDEX) == 0 and m.reg(0, 0, INDEX) == 1
+
+
+def test_scrub_corrects_every_action_copy():
+    m = counting_model()
+    for copy in (0, 2):
+        m.stages[0].plant(ecc.ACTION, ecc.action_index(copy, 5), ecc.SBE)
+    m.stages[0].plant(ecc.ACTION, ecc.action_index(1, 5), ecc.DBE)
+    m.scrub_slot(5)
+    assert counts(m) == (2, 1)
+    m.scrub_slot(256 + 5)
+    assert counts(m) == (2, 2)
+    assert list(m.stages[0].faults.kind) == [(ecc.ACTION, ecc.action_index(1, 5))]
+
+
+def test_control_reads_report_and_writes_repair():
+    m = counting_model()
+    m.stages[0].plant(ecc.SALU1, 40, ecc.SBE)
+    m.stages[0].plant(ecc.METER, 4, ecc.DBE)
+    m.fw.reg_read(0, 1, 40)
+    m.fw.reg_read(0, 1, 40)
+    assert counts(m) == (2, 0)
+    m.fw.reg_write(0, 1, 40, 5)
+    m.fw.reg_read(0, 1, 40)
+    assert counts(m) == (3, 0)
+    m.fw.meter_read(0, 4)
+    assert counts(m) == (3, 1)
+    m.fw.meter_cfg(0, 4, 1, 100, 2, 200)
+    m.fw.meter_read(0, 4)
+    assert counts(m) == (3, 1)
