@@ -19,15 +19,15 @@ module lgs_crc32 #(
   function automatic matrix_t crc_matrix();
     matrix_t state;
     logic [InW-1:0] feedback;
-    for (int unsigned k = 0; k < 32; k++) begin
-      state[k] = '0;
-      state[k][DataW+k] = 1'b1;
+    for (int unsigned row = 0; row < 32; row++) begin
+      state[row] = '0;
+      state[row][DataW+row] = 1'b1;
     end
     for (int unsigned i = 0; i < DataW; i++) begin
       feedback = state[0];
       feedback[i] = ~feedback[i];
-      for (int unsigned k = 0; k < 31; k++) begin
-        state[k] = state[k+1] ^ (Poly[k] ? feedback : '0);
+      for (int unsigned row = 0; row < 31; row++) begin
+        state[row] = state[row+1] ^ (Poly[row] ? feedback : '0);
       end
       state[31] = Poly[31] ? feedback : '0;
     end
