@@ -35,7 +35,9 @@ t+9     error word substitution, operand and stateful index selection, scrub
         write-back
 t+10    field extraction, stateful and counter requests, control operations
 t+11    operations computed
-t+12    operation results merged by slot priority, header valid bits
+t+12    fields inserted into their destination containers, header valid bits
+t+13    operations of lower slots naming the same container discarded
+t+14    containers written back
 t+15    stateful results and control results written
 t+16    slot on ``slot_o``
 ======  =====================================================================
@@ -288,9 +290,20 @@ for every ``i`` below ``w`` with ``lsb + i`` below the container width. Higher
 bits are discarded, so a field never wraps into the next container.
 
 Every operation reads the PHV as it entered the stage, and none sees the
-result of another. When several operations write one bit, the operation in the
-higher slot wins. A model therefore applies slots 0 to 31 in order to a copy of
-the input PHV while reading every operand from the input PHV.
+result of another. An operation names its destination container when its
+opcode is 1 to 11 and the class of ``dst`` is not 3, so a no-op or a write to
+class 3 names nothing.
+
+The operations are merged per container. The new value of a container is its
+input value with the field of the highest slot that names it inserted. The
+operations of lower slots that name the same container are discarded, even
+where their fields do not overlap. A container that no slot names keeps its
+input value. For example, if slot 3 sets bits [7:0] of W9 and slot 8 sets bits
+[15:8] of W9, W9 leaves with its input bits [7:0] and the field of slot 8. Any
+slot can name any container, so one word can change 32 containers of one
+class. A model computes the inserted value of every naming slot from the
+input PHV and writes them in slot order 0 to 31, so the last write to a
+container stands.
 
 Header valid bits
 ~~~~~~~~~~~~~~~~~
@@ -414,9 +427,10 @@ Every stage executes every scrub slot at index ``meta.ctrl.index``.
 
 * ``lgs_exact`` gets a scrub step at ``t+3``.
 * The three action RAM copies (shadow, bank 0 and bank 1) are read at word
-  ``index % 256`` in ``t+7``. The first copy in that order with a single-bit
-  error is written back corrected in ``t+9``. A single-bit error in another
-  copy is reported and left for a later pass over the same word.
+  ``index % 256`` in ``t+7``. Every copy with a single-bit error is written
+  back corrected in ``t+9`` through its own write port, so one scrub slot
+  corrects all three copies of a word. A copy with a double-bit error is
+  reported and never written back.
 * Both stateful arrays and ``lgs_cntmtr`` get ``CtrlScrub`` at ``t+10``.
 
 While a commit load is in progress, neither the shadow nor the bank being
@@ -430,11 +444,24 @@ unchanged.
 ECC events
 ----------
 
-``ecc_evt_o`` carries at most one event per cycle. The stage has seven event
-sources, each with a queue of two events: ``lgs_exact``, the three action RAM
-copies, the two stateful arrays and ``lgs_cntmtr``. A round-robin arbiter
-forwards one queued event per cycle. An event that finds its queue full is lost.
-Events of one source leave in the order they were raised.
+The stage has 15 event sources, and each raises at most one event per cycle.
+``ecc_sum_o`` summarizes every event of a cycle in the next cycle, so no event
+is lost. It holds the number of corrected events (``sbe``), the number of
+uncorrectable events (``dbe``) and, when ``dbe`` is not zero, the unit and
+index of the uncorrectable event of the highest source (``dbe_valid``,
+``dbe_unit``, ``dbe_index``). The sources are numbered as follows:
+
+=======  ====================================  ==============
+Source   RAM                                   ``unit``
+=======  ====================================  ==============
+0 to 3   exact ways 0 to 3, lookup port        ``EccExact``
+4 to 7   exact ways 0 to 3, engine port        ``EccExact``
+8 to 10  action copies 0 to 2                  ``EccAction``
+11       stateful array 0                      ``EccSalu0``
+12       stateful array 1                      ``EccSalu1``
+13       counters                              ``EccCounter``
+14       meters                                ``EccMeter``
+=======  ====================================  ==============
 
 The action RAM reports an event for every packet or scrub read with an error,
 with ``unit`` = ``EccAction``. A packet read reports the bank copy of its epoch.
@@ -474,6 +501,7 @@ Ports
 ===================  ===  =================  =====================================
 Port                 Dir  Type               Description
 ===================  ===  =================  =====================================
+``stage_i``          in   4                  stage number, tied at the top level
 ``slot_i``           in   ``lgs_slot_t``     slot from the previous stage
 ``slot_o``           out  ``lgs_slot_t``     slot to the next stage, 16 cycles later
 ``cfg_i``            in   ``lgs_cfg_wr_t``   configuration bus
@@ -483,9 +511,8 @@ Port                 Dir  Type               Description
 ``tbl_req_i``        in   ``lgs_tbl_req_t``  exact table operation
 ``tbl_req_ready_o``  out  1                  exact table request accepted
 ``tbl_rsp_o``        out  ``lgs_tbl_rsp_t``  exact table response
-``ecc_evt_o``        out  ``lgs_ecc_evt_t``  ECC event
+``ecc_sum_o``        out  ``lgs_ecc_sum_t``  ECC events of the previous cycle
 ``init_done_o``      out  1                  sweep of every table finished
 ===================  ===  =================  =====================================
 
-The parameters are ``STAGE``, ``EXACT_DEPTH``, ``TCAM_ENTRIES`` and
-``SALU_DEPTH``.
+The parameters are ``EXACT_DEPTH``, ``TCAM_ENTRIES`` and ``SALU_DEPTH``.

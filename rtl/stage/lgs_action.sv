@@ -3,12 +3,13 @@
 module lgs_action
   import lgs_pkg::*;
   import lgs_stage_pkg::*;
+  import lgs_action_pkg::*;
 #(
-    parameter int unsigned STAGE      = 0,
     parameter int unsigned SALU_DEPTH = SaluDepthDefault
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
+    input  logic            [      StageW-1:0]       stage_i,
     input  lgs_cfg_wr_t                              cfg_i,
     input  lgs_commit_t                              commit_i,
     input  logic            [  ActionIdxW-1:0]       error_index_i,
@@ -50,11 +51,10 @@ module lgs_action
   lgs_action_word_t word;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  lgs_action_mem #(
-      .STAGE(STAGE)
-  ) u_mem (
+  lgs_action_mem u_mem (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .stage_i      (stage_i),
       .cfg_i        (cfg_i),
       .commit_i     (commit_i),
       .error_index_i(error_index_i),
@@ -71,7 +71,6 @@ module lgs_action
   );
 
   lgs_phv_t alu_phv;
-  lgs_phv_t alu_phv_late;
 
   lgs_action_alu u_alu (
       .clk_i        (clk_i),
@@ -85,57 +84,102 @@ module lgs_action
       .phv_o        (alu_phv)
   );
 
-  // operation results wait for the meter colour
-  lgs_phv_t [SaluDelay:0] alu_phv_d;
-  lgs_phv_t [SaluDelay:1] alu_phv_q;
-
-  assign alu_phv_d[0] = alu_phv;
-
-  for (genvar d = 1; d <= SaluDelay; d++) begin : g_alu_delay
-    always_ff @(posedge clk_i) begin
-      alu_phv_q[d] <= alu_phv_d[d-1];
-    end
-
-    assign alu_phv_d[d] = alu_phv_q[d];
-  end
-
-  assign alu_phv_late = alu_phv_d[SaluDelay];
-
   // stateful requests
   lgs_salu_req_t [NumSalu-1:0] salu_req_d;
   lgs_cntmtr_req_t cntmtr_req_d;
   dest_t dest_d;
 
-  function automatic logic [31:0] operand(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] data);
-    return (id.cls == lgs_cnt_class_e'(2'd3)) ? data : lgs_cnt_read(phv, id);
+  // container reads of the stateful controls
+  localparam int unsigned ReadOpnd = 0;
+  localparam int unsigned ReadIndex = ReadOpnd + 2 * NumSalu;
+  localparam int unsigned ReadCnt = ReadIndex + NumSalu;
+  localparam int unsigned ReadMtr = ReadCnt + 1;
+  localparam int unsigned ReadColor = ReadMtr + 1;
+  localparam int unsigned Reads = ReadColor + 1;
+
+  lgs_cnt_id_t [Reads-1:0]       read_id;
+  logic        [Reads-1:0][31:0] read_value;
+
+  always_comb begin
+    for (int unsigned a = 0; a < NumSalu; a++) begin
+      read_id[ReadOpnd+2*a]   = word.salu[a].opnd0;
+      read_id[ReadOpnd+2*a+1] = word.salu[a].opnd1;
+      read_id[ReadIndex+a]    = word.salu[a].index.cnt;
+    end
+    read_id[ReadCnt]   = word.cntmtr.cnt_index.cnt;
+    read_id[ReadMtr]   = word.cntmtr.mtr_index.cnt;
+    read_id[ReadColor] = word.cntmtr.color_src;
+  end
+
+  for (genvar r = 0; r < Reads; r++) begin : g_read
+    logic [ 7:0] b_value;
+    logic [15:0] h_value;
+    logic [31:0] w_value;
+
+    lgs_action_pick u_pick (
+        .phv_i(phv_i),
+        .idx_i(read_id[r].idx),
+        .b_o  (b_value),
+        .h_o  (h_value),
+        .w_o  (w_value)
+    );
+
+    assign read_value[r] = lgs_class_value(read_id[r].cls, b_value, h_value, w_value);
+  end
+
+  function automatic logic [31:0] operand(lgs_cnt_class_e cls, logic [31:0] value,
+                                          logic [31:0] data);
+    return (cls == lgs_cnt_class_e'(2'd3)) ? data : value;
   endfunction
 
-  function automatic logic [31:0] index_value(lgs_index_sel_t sel, lgs_phv_t phv,
-                                              logic [31:0] hash0, logic [31:0] hash1,
-                                              logic [31:0] data, int unsigned depth);
-    return lgs_index_source(sel.kind, sel.shift, hash0, hash1, lgs_cnt_read(phv, sel.cnt), data) &
-        32'(depth - 1);
+  function automatic logic [31:0] index_value(
+      lgs_index_kind_e kind, logic [4:0] shift, logic [31:0] value, logic [31:0] hash0,
+      logic [31:0] hash1, logic [31:0] data, int unsigned depth);
+    return lgs_index_source(kind, shift, hash0, hash1, value, data) & 32'(depth - 1);
   endfunction
 
   always_comb begin
     for (int unsigned a = 0; a < NumSalu; a++) begin
       salu_req_d[a].valid = word_valid && word.salu[a].enable;
       salu_req_d[a].prog = word.salu[a].prog;
-      salu_req_d[a].index =
-          16'(index_value(word.salu[a].index, phv_i, hash0_i, hash1_i, action_data_i, SALU_DEPTH));
-      salu_req_d[a].opnd[0] = operand(phv_i, word.salu[a].opnd0, action_data_i);
-      salu_req_d[a].opnd[1] = operand(phv_i, word.salu[a].opnd1, action_data_i);
+      salu_req_d[a].index = 16'(index_value(
+        word.salu[a].index.kind,
+        word.salu[a].index.shift,
+        read_value[ReadIndex+a],
+        hash0_i,
+        hash1_i,
+        action_data_i,
+        SALU_DEPTH
+      ));
+      salu_req_d[a].opnd[0] =
+          operand(word.salu[a].opnd0.cls, read_value[ReadOpnd+2*a], action_data_i);
+      salu_req_d[a].opnd[1] =
+          operand(word.salu[a].opnd1.cls, read_value[ReadOpnd+2*a+1], action_data_i);
       dest_d.salu_en[a] = word_valid && word.salu[a].enable && word.salu[a].out_en;
       dest_d.salu_dst[a] = word.salu[a].out_dst;
     end
     cntmtr_req_d.valid = word_valid && (word.cntmtr.cnt_en || word.cntmtr.mtr_en);
     cntmtr_req_d.cnt_en = word_valid && word.cntmtr.cnt_en;
-    cntmtr_req_d.cnt_index = CntIndexW'(
-        index_value(word.cntmtr.cnt_index, phv_i, hash0_i, hash1_i, action_data_i, 1 << CntIndexW));
+    cntmtr_req_d.cnt_index = CntIndexW'(index_value(
+      word.cntmtr.cnt_index.kind,
+      word.cntmtr.cnt_index.shift,
+      read_value[ReadCnt],
+      hash0_i,
+      hash1_i,
+      action_data_i,
+      1 << CntIndexW
+    ));
     cntmtr_req_d.mtr_en = word_valid && word.cntmtr.mtr_en;
-    cntmtr_req_d.mtr_index = MtrIndexW'(
-        index_value(word.cntmtr.mtr_index, phv_i, hash0_i, hash1_i, action_data_i, 1 << MtrIndexW));
-    cntmtr_req_d.color_in = ColorW'(lgs_cnt_read(phv_i, word.cntmtr.color_src));
+    cntmtr_req_d.mtr_index = MtrIndexW'(index_value(
+      word.cntmtr.mtr_index.kind,
+      word.cntmtr.mtr_index.shift,
+      read_value[ReadMtr],
+      hash0_i,
+      hash1_i,
+      action_data_i,
+      1 << MtrIndexW
+    ));
+    cntmtr_req_d.color_in = ColorW'(read_value[ReadColor]);
     dest_d.color_en = word_valid && word.cntmtr.mtr_en && word.cntmtr.color_en;
     dest_d.color_dst = word.cntmtr.color_dst;
   end
@@ -193,7 +237,7 @@ module lgs_action
   endfunction
 
   always_comb begin
-    phv_o = alu_phv_late;
+    phv_o = alu_phv;
     for (int unsigned a = 0; a < NumSalu; a++) begin
       if (dest.salu_en[a] && salu_valid_i[a]) begin
         phv_o = write_container(phv_o, dest.salu_dst[a], salu_value_i[a]);
@@ -204,6 +248,7 @@ module lgs_action
     end
   end
 
+  `LGS_ASSERT_INIT(AluLatency_A, AluLatency == MergeCycle - WordCycle)
   `LGS_ASSERT_INIT(SaluDepthPow2_A, (SALU_DEPTH & (SALU_DEPTH - 1)) == 0)
   `LGS_ASSERT(SaluResult_A, (dest.salu_en & ~salu_valid_i) == '0, clk_i, !rst_ni)
   `LGS_ASSERT(ColorResult_A, dest.color_en |-> color_valid_i, clk_i, !rst_ni)

@@ -3,11 +3,10 @@
 module lgs_action_mem
   import lgs_pkg::*;
   import lgs_stage_pkg::*;
-#(
-    parameter int unsigned STAGE = 0
-) (
+(
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    input  logic             [      StageW-1:0] stage_i,
     input  lgs_cfg_wr_t                         cfg_i,
     // the epoch switch is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -82,7 +81,7 @@ module lgs_action_mem
   logic  [ActionAddrW-1:0] cfg_index_q;
   logic                    cfg_beat;
 
-  assign cfg_beat = cfg_i.valid && cfg_i.stage == StageW'(STAGE) && cfg_i.target == CfgActionWord;
+  assign cfg_beat = cfg_i.valid && cfg_i.stage == stage_i && cfg_i.target == CfgActionWord;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -217,46 +216,28 @@ module lgs_action_mem
     assign sbe[c] = read_q[c] && (seg_sbe[c] != '0) && !dbe[c];
   end
 
-  // word of the packet's bank, or the first copy to write back
-  logic  select_valid;
-  copy_t select_copy;
-
-  always_comb begin
-    select_valid = 1'b0;
-    select_copy  = copy_t'(CopyBank0 + rd_epoch_q);
-    if (scrub_q) begin
-      for (int c = ActionCopies - 1; c >= 0; c--) begin
-        if (sbe[c]) begin
-          select_valid = 1'b1;
-          select_copy  = copy_t'(c);
-        end
-      end
-    end
-  end
-
-  word_t                   data_q;
-  logic                    word_valid_q;
-  logic                    word_dbe_q;
-  logic                    word_epoch_q;
-  logic                    writeback_q;
-  copy_t                   writeback_copy_q;
-  logic  [ActionAddrW-1:0] writeback_index_q;
+  // every copy with a single-bit error is written back in the same cycle,
+  // each through its own write port
+  word_t [ActionCopies-1:0] decoded_q;
+  logic                     word_valid_q;
+  logic                     word_dbe_q;
+  logic                     word_epoch_q;
+  logic  [ActionCopies-1:0] writeback_q;
+  logic  [ ActionAddrW-1:0] writeback_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q      <= 1'b0;
       word_dbe_q        <= 1'b0;
       word_epoch_q      <= 1'b0;
-      writeback_q       <= 1'b0;
-      writeback_copy_q  <= '0;
+      writeback_q       <= '0;
       writeback_index_q <= '0;
       ecc_evt_o         <= '0;
     end else begin
       word_valid_q      <= rd_valid_q;
       word_dbe_q        <= rd_valid_q && dbe[CopyBank0+rd_epoch_q];
       word_epoch_q      <= rd_epoch_q;
-      writeback_q       <= select_valid;
-      writeback_copy_q  <= select_copy;
+      writeback_q       <= scrub_q ? sbe : '0;
       writeback_index_q <= read_index_q;
       for (int unsigned c = 0; c < ActionCopies; c++) begin
         ecc_evt_o[c].valid <= sbe[c] || dbe[c];
@@ -268,7 +249,7 @@ module lgs_action_mem
   end
 
   always_ff @(posedge clk_i) begin
-    data_q <= decoded[select_copy];
+    decoded_q <= decoded;
   end
 
   // error words of the banks, captured from the shadow during the load
@@ -283,26 +264,34 @@ module lgs_action_mem
   end
 
   assign word_valid_o = word_valid_q;
-  assign word_o = lgs_action_word_t'(word_dbe_q ? error_word_q[word_epoch_q] : data_q);
+  assign word_o = lgs_action_word_t'(word_dbe_q ? error_word_q[word_epoch_q] :
+                                                  decoded_q[copy_t'(CopyBank0+word_epoch_q)]);
 
-  // encoders for configuration writes and scrub write-backs
-  code_t cfg_code;
-  code_t writeback_code;
+  // encoders, one per copy. the shadow encoder is shared with configuration
+  // writes, because a configuration write takes the port and drops the
+  // shadow write-back of that cycle anyway.
+  word_t [ActionCopies-1:0] encode_data;
+  code_t [ActionCopies-1:0] encode_code;
+  code_t                    cfg_code;
 
-  for (genvar s = 0; s < ActionSegs; s++) begin : g_encode
-    lgs_secded_enc #(
-        .DATA_W(ActionSegW)
-    ) u_enc_cfg (
-        .data_i(staging_q[ActionSegW*s+:ActionSegW]),
-        .code_o(cfg_code[ActionSegCodeW*s+:ActionSegCodeW])
-    );
+  always_comb begin
+    encode_data = decoded_q;
+    if (cfg_pending_q) begin
+      encode_data[CopyShadow] = staging_q;
+    end
+  end
 
-    lgs_secded_enc #(
-        .DATA_W(ActionSegW)
-    ) u_enc_writeback (
-        .data_i(data_q[ActionSegW*s+:ActionSegW]),
-        .code_o(writeback_code[ActionSegCodeW*s+:ActionSegCodeW])
-    );
+  assign cfg_code = encode_code[CopyShadow];
+
+  for (genvar c = 0; c < ActionCopies; c++) begin : g_encode
+    for (genvar s = 0; s < ActionSegs; s++) begin : g_seg
+      lgs_secded_enc #(
+          .DATA_W(ActionSegW)
+      ) u_enc (
+          .data_i(encode_data[c][ActionSegW*s+:ActionSegW]),
+          .code_o(encode_code[c][ActionSegCodeW*s+:ActionSegCodeW])
+      );
+    end
   end
 
   // write port priority (sweep, configuration or commit load, write-back)
@@ -328,13 +317,13 @@ module lgs_action_mem
           ram_wdata[c]  = ram_rdata[CopyShadow];
         end
       end
-      writeback_go[c] = writeback_q && writeback_copy_q == copy_t'(c) && !port_taken[c] &&
+      writeback_go[c] = writeback_q[c] && !port_taken[c] &&
           !(history1_q[c].valid && history1_q[c].addr == writeback_index_q) &&
           !(history2_q[c].valid && history2_q[c].addr == writeback_index_q);
       ram_we[c] = port_taken[c] || writeback_go[c];
       if (writeback_go[c]) begin
         ram_waddr[c] = writeback_index_q;
-        ram_wdata[c] = writeback_code;
+        ram_wdata[c] = encode_code[c];
       end
     end
   end

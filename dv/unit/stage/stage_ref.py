@@ -244,7 +244,11 @@ def alu(opcode, a, b, full_b, width):
 
 
 def apply_ops(ops_bits, phv_in, data, hash0, hash1):
-    """Apply the 32 operation slots of an action word to a PHV given as an integer."""
+    """Apply the 32 operation slots of an action word to a PHV given as an integer.
+
+    The merge is per container: the highest slot that names a container inserts its field
+    into the container's input value, and lower slots naming it are discarded.
+    """
     out = phv_in
     for slot in range(OPS):
         o = field(ops_bits, OP_BITS * slot, OP_BITS)
@@ -271,7 +275,8 @@ def apply_ops(ops_bits, phv_in, data, hash0, hash1):
         a = (cnt_read(phv_in, dst) >> lsb) & m
         r = alu(opcode, a, full_b & m, full_b, width)
         if r is not None:
-            out = cnt_write_bits(out, dst, lsb, width, r)
+            inserted = cnt_read(cnt_write_bits(phv_in, dst, lsb, width, r), dst)
+            out = cnt_write(out, dst, inserted)
     return out
 
 

@@ -651,7 +651,8 @@ async def action_ram_errors(dut):
     bank0[7].value = clean
     env.model.word_override.clear()
 
-    # scrub: the shadow and bank 1 both have a single-bit error at word 7
+    # scrub: the shadow and bank 1 both have a single-bit error at word 7, and
+    # one scrub slot corrects both
     shadow, bank1 = ram(dut, 0), ram(dut, 2)
     shadow_clean, bank1_clean = int(shadow[7].value), int(bank1[7].value)
     flip(shadow, 7, [1000])
@@ -661,9 +662,6 @@ async def action_ram_errors(dut):
     await env.bench.idle(8)
     assert env.bench.ecc_totals() == (2, 0), env.bench.ecc_events
     assert int(shadow[7].value) == shadow_clean
-    assert int(bank1[7].value) != bank1_clean
-    await env.run([env.bench.ctrl(CTRL_NOP, index=7 + 256, kind=SLOT_SCRUB)])
-    await env.bench.idle(8)
     assert int(bank1[7].value) == bank1_clean
     env.bench.ecc_events.clear()
     await env.run([env.bench.ctrl(CTRL_NOP, index=7, kind=SLOT_SCRUB)])
