@@ -113,34 +113,58 @@ Bytes skipped by a shift and not extracted are never emitted again.
 Checksum bookkeeping
 ^^^^^^^^^^^^^^^^^^^^
 
-The slot carries ``meta.csum`` for the deparser. The parser keeps an address
-sum and a port sum per frame, both starting at zero, and all sums are 16-bit
-one's-complement sums of big-endian 16-bit words from the frame (the running
-total ``t`` is reduced after each addition by ``t = (t AND 0xffff) + (t >>
-16)`` until it fits in 16 bits). ``HDR`` is the run extract destination of the
-step, after the stack offset.
+The slot carries ``meta.csum`` for the deparser, a record of two levels with
+index 0 (``CsumOuter``) for the outer headers and 1 (``CsumInner``) for the
+inner ones. Each level holds ``ip_kind``, ``ip_off``, ``l4_kind``, ``l4_off``
+and ``l4_sum``. While a frame is parsed, the parser also keeps a current level
+``L`` and an address sum per level. At the start of a frame ``L`` is 0 and
+both levels are zero (``IpNone``, ``L4None``, offsets and sums 0).
+
+All sums are 16-bit one's-complement sums of big-endian 16-bit words, in which
+the running total ``t`` is reduced after each addition by ``t = (t AND 0xffff)
++ (t >> 16)`` until it fits in 16 bits. ``HDR`` is the run extract destination
+of the step, after the stack offset, and ``ip_off`` and ``l4_off`` keep its
+low 8 bits.
 
 ======  ===============  =====================================================
 Code    Role             Effect
 ======  ===============  =====================================================
 0       none             no change
-1       ``CsumIpv4``     ``ip_kind = IpV4``, ``ip_off = HDR``, address sum =
-                         sum of bytes ``C + 12`` to ``C + 19``, ``l4_kind =
-                         L4None``, ``l4_off = 0``, port sum = 0
-2       ``CsumIpv6``     ``ip_kind = IpV6``, ``ip_off = HDR``, address sum =
-                         sum of bytes ``C + 8`` to ``C + 39``, ``l4_kind =
-                         L4None``, ``l4_off = 0``, port sum = 0
-3       ``CsumTcp``      ``l4_kind = L4Tcp``, ``l4_off = HDR``, port sum = sum
-                         of bytes ``C`` to ``C + 3``
-4       ``CsumUdp``      ``l4_kind = L4Udp``, ``l4_off = HDR``, port sum = sum
-                         of bytes ``C`` to ``C + 3``
+1       ``CsumIpv4``     ``L`` moves to 1 when it is 0 and level 0 holds an
+                         L4 header (``l4_kind`` not ``L4None``). Then level
+                         ``L`` becomes ``ip_kind = IpV4``, ``ip_off = HDR``,
+                         ``l4_kind = L4None``, ``l4_off = 0``, and its address
+                         sum becomes the sum of frame bytes ``C + 12`` to
+                         ``C + 19``.
+2       ``CsumIpv6``     as ``CsumIpv4``, with ``ip_kind = IpV6`` and frame
+                         bytes ``C + 8`` to ``C + 39``
+3       ``CsumTcp``      level ``L`` gets ``l4_kind = L4Tcp`` and ``l4_off =
+                         HDR``
+4       ``CsumUdp``      level ``L`` gets ``l4_kind = L4Udp`` and ``l4_off =
+                         HDR``
 5 to 7  reserved         no change
 ======  ===============  =====================================================
 
-``ip_off`` and ``l4_off`` keep the low 8 bits of ``HDR``. When the frame ends,
-``meta.csum.l4_sum`` is the one's-complement sum of the address sum and the
-port sum. An inner IP header therefore replaces the outer one, and the
-deparser updates the checksum of the innermost L4 header.
+An IP header that follows another one with no L4 header between them
+therefore replaces it in the same level, as in IP-in-IP. An IP header after
+the inner L4 header replaces the inner level.
+
+When the slot leaves the parser, ``l4_sum`` of a level whose ``l4_kind`` is
+``L4None`` is zero. For every other level it is the sum of the level's address
+sum and the region sum ``R(l4_off, skip)`` over the header image of the slot,
+where ``skip`` is the level's own checksum field, ``l4_off + 16`` for TCP and
+``l4_off + 6`` for UDP.
+
+``R(start, skip)`` is the sum of the words made of image bytes ``start`` and
+``start + 1``, ``start + 2`` and ``start + 3``, and so on up to image byte
+255. A last odd byte is the high byte of a word with a zero low byte. Bytes
+``skip`` and ``skip + 1`` count as zero, and bytes past 255 count as zero.
+Every image byte that no extract of the frame wrote is zero.
+
+The sums therefore cover the L4 header and every image byte after it, which
+lets the deparser update the checksum of each level for any change to those
+bytes. Frame bytes beyond the header image and the pseudo-header length are
+not covered.
 
 Errors
 ^^^^^^
@@ -157,8 +181,9 @@ Code              Condition
                   length field); ``run_len`` nonzero and ``C + run_off + N >
                   LIMIT``; an enabled field extract with ``C + off + B >
                   LIMIT``; ``lc_en`` and ``C + lc_off + 2 > LIMIT``; a
-                  checksum role whose bytes of `Checksum bookkeeping`_ reach
-                  past ``LIMIT - 1``; ``C + SHIFT > LIMIT``
+                  checksum role with ``C + S > LIMIT``, where ``S`` is 20 for
+                  ``CsumIpv4``, 40 for ``CsumIpv6`` and 4 for ``CsumTcp``
+                  and ``CsumUdp``; ``C + SHIFT > LIMIT``
 ``PerrLenMin``    ``shift_len`` and ``field < len_min``
 ``PerrLenMatch``  ``lc_en`` and ``C + lc_add + L > frame_len``, where ``L`` is
                   the big-endian 16-bit value of bytes ``C + lc_off`` and
@@ -337,13 +362,17 @@ The eligible ports are served round-robin. Admission pops the descriptor
 (``desc_pop_o``), takes a credit, takes a context in the engine that has the
 fewest contexts in use, stamps ``ts_ingress`` and the epoch, assigns the next
 sequence number of the port and pulses ``admit_valid_o`` with ``admit_bank_o``
-set to the epoch bit. Each port starts with 64 credits and gets one back for
-each ``credit_return_i`` pulse.
+set to the epoch bit. Each port starts with ``lgs_lane_credits(NUM_STAGES)``
+credits, which is 64 in builds of up to eight stages and 128 above, and gets
+one back for each ``credit_return_i`` pulse.
 
 The window is fetched over the port's fetch interface as buffer words
 ``buf_ptr`` to ``buf_ptr + ceil(LIMIT / 64) - 1`` (modulo 512), in that
-order. A request is held until it is granted. The first step of the frame
-waits until every word of its window has arrived.
+order. A request is held until it is granted. A port raises a request only
+when no other port holds one for a context of the same engine, and the lower
+port goes first when two raise one in the same cycle, so an engine receives
+at most one window word per cycle. The first step of the frame waits until
+every word of its window has arrived.
 
 Output order
 ^^^^^^^^^^^^
@@ -356,12 +385,12 @@ ports with a releasable slot it serves round-robin. The sequence of slots on
 
 A control or scrub request on ``ctrl_req_*`` is accepted in the cycle it is
 presented (``ctrl_req_ready_o`` is asserted from the second cycle after reset
-on) and appears on ``slot_o`` in the next cycle but one, ahead of any
-packet that has not been selected yet. Its slot is built as follows:
-``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl`` otherwise,
-``meta.ctrl`` holds the request's stage, op, array, clear and index with
-``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0), and
-every other field except ``ts_pipe`` is zero.
+on) and appears on ``slot_o`` ``CsumRegionLatency + 3`` cycles later (5
+cycles), ahead of any packet that has not been selected yet. Its slot is built
+as follows: ``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl``
+otherwise, ``meta.ctrl`` holds the request's stage, op, array, clear and index
+with ``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0),
+and every other field except ``ts_pipe`` is zero.
 
 Commit
 ^^^^^^
@@ -379,32 +408,37 @@ Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^
 
 A parse step takes two cycles. In the first the lookahead is read from the
-window and compared with every TCAM entry. In the second the match vector is
-priority encoded, the entry is read, and the next state and cursor are written
-back. The checks of `Errors`_ other than ``PerrMiss`` and ``PerrBudget`` are
-made in the cycle after, which is early enough to discard the next step of
-the frame before it writes anything. An engine interleaves the steps of at
-least two frames, so it completes one step per cycle whenever two of its
-contexts are ready. The eight
-engines give eight steps per cycle, so frames of eight steps can be parsed at
-one per cycle, and a frame that runs to the 32-step budget costs the parse time
-of four such frames. The run and field extracts, the checksum sums and the PHV
-writes follow in a pipeline of four more cycles that does not hold up the next
-step.
+window and compared with every TCAM entry, and the lowest matching entry is
+marked. In the second the marked entry is read, and the next state and cursor
+are written back. The checks of `Errors`_ other than ``PerrMiss`` and
+``PerrBudget`` are made in the cycle after, which is early enough to discard
+the next step of the frame before it writes anything. An engine interleaves
+the steps of at least two frames, so it completes one step per cycle whenever
+two of its contexts are ready. The context of a key cycle is chosen in the
+cycle before, and a context whose step is in the match cycle takes part unless
+that step is its last. The eight engines give eight steps per cycle, so frames
+of eight steps can be parsed at one per cycle, and a frame that runs to the
+32-step budget costs the parse time of four such frames. The run and field
+extracts, the address sums and the PHV writes follow in a pipeline of three
+more cycles that does not hold up the next step. After the output arbiter, the
+region sums of both checksum levels take ``CsumRegionLatency`` cycles and one
+more cycle adds them to the address sums.
 
 When no other frame competes, the slot of a 64-byte frame of eight steps is on
-``slot_o`` 25 cycles after the cycle in which its descriptor was popped. This
-is made of 4 cycles for the window fetch, 16 for the steps, 4 for the extract
-pipeline and 1 for the output arbiter.
+``slot_o`` 28 cycles after the cycle in which its descriptor was popped. This
+is made of 4 cycles for the window fetch, 1 for the choice of the first step,
+16 for the steps, 3 for the extract pipeline, 1 for the output arbiter and 3
+for the checksum sums.
 
 The unit testbench measured the following.
 
 ===============================================  ============================
 Case                                             Result
 ===============================================  ============================
-Lone 64-byte frame of 8 steps                    25 cycles, pop to ``slot_o``
+Lone 64-byte frame of 8 steps                    28 cycles, pop to ``slot_o``
 2,400 such frames on four ports, back to back    0.9963 slots per cycle
 Same run, without the first and last 200 slots   1.0000 slots per cycle
 Same run, engine steps                           7.98 steps per cycle
-Same run, latency                                25 to 37 cycles, mean 32.9
+Same run, latency                                28 to 40 cycles, mean 35.9
+1,600 such frames, steps of each engine          0.999 to 1.000 per cycle
 ===============================================  ============================

@@ -3,7 +3,9 @@
 module lgs_parse
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STAGES = NumStagesDefault
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
@@ -54,7 +56,7 @@ module lgs_parse
   logic              [NumEngines-1:0][ParseTcamEntries-1:0] match;
   logic              [NumEngines-1:0][ParseTcamEntries-1:0] match_q;
   logic              [NumEngines-1:0]                       hit;
-  lgs_parse_entry_t  [NumEngines-1:0]                       entry;
+  lgs_parse_action_t [NumEngines-1:0]                       action;
   logic              [NumEngines-1:0][     ParseStateW-1:0] policy_state;
   lgs_policy_e       [NumEngines-1:0]                       policy;
 
@@ -67,7 +69,7 @@ module lgs_parse
       .match_o       (match),
       .match_i       (match_q),
       .hit_o         (hit),
-      .entry_o       (entry),
+      .action_o      (action),
       .policy_state_i(policy_state),
       .policy_o      (policy),
       .global_o      (parse_global)
@@ -83,7 +85,9 @@ module lgs_parse
   logic                           release_valid;
   logic             [  PortW-1:0] release_port;
 
-  lgs_parse_dispatch u_dispatch (
+  lgs_parse_dispatch #(
+      .NUM_STAGES(NUM_STAGES)
+  ) u_dispatch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable_i),
@@ -137,30 +141,20 @@ module lgs_parse
   logic              [NumCtx-1:0]            ctx_free;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
-    lgs_parse_win_wr_t [NumPorts-1:0] engine_win_wr;
-
-    // window words addressed to this engine, with the context number made local
-    always_comb begin
-      for (int p = 0; p < NumPorts; p++) begin
-        engine_win_wr[p] = win_wr[p];
-        engine_win_wr[p].ctx = win_wr[p].ctx - CtxW'(e * CtxPerEngine);
-        engine_win_wr[p].valid = win_wr[p].valid && (engine_win_wr[p].ctx < CtxW'(CtxPerEngine));
-      end
-    end
-
     lgs_parse_engine u_engine (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .engine_i      (EngineW'(e)),
         .alloc_valid_i (admit_valid && (admit_engine == EngineW'(e))),
         .alloc_ctx_i   (admit_local),
         .alloc_i       (admit),
         .init_i        (parse_global.init),
-        .win_wr_i      (engine_win_wr),
+        .win_wr_i      (win_wr),
         .key_o         (key[e]),
         .match_i       (match[e]),
         .match_o       (match_q[e]),
         .hit_i         (hit[e]),
-        .entry_i       (entry[e]),
+        .action_i      (action[e]),
         .policy_state_o(policy_state[e]),
         .policy_i      (policy[e]),
         .active_o      (ctx_active[e*CtxPerEngine+:CtxPerEngine]),
@@ -173,10 +167,12 @@ module lgs_parse
   end
 
   // reorder and output
+  lgs_slot_t     arb_slot;
+  lgs_perr_evt_t arb_perr_evt;
+
   lgs_parse_arbiter u_arbiter (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .time_i          (time_q),
       .done_i          (ctx_done),
       .port_i          (ctx_port),
       .seq_i           (ctx_seq),
@@ -187,8 +183,19 @@ module lgs_parse
       .ctrl_req_valid_i(ctrl_req_valid_i),
       .ctrl_req_i      (ctrl_req_i),
       .ctrl_req_ready_o(ctrl_req_ready_o),
-      .slot_o          (slot_o),
-      .perr_evt_o      (perr_evt_o)
+      .slot_o          (arb_slot),
+      .perr_evt_o      (arb_perr_evt)
+  );
+
+  // checksum sums over the finished image
+  lgs_parse_csum u_csum (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .time_i    (time_q),
+      .slot_i    (arb_slot),
+      .perr_evt_i(arb_perr_evt),
+      .slot_o    (slot_o),
+      .perr_evt_o(perr_evt_o)
   );
 
   // every admitted frame holds exactly one context until its slot leaves

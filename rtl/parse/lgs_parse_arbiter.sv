@@ -6,7 +6,6 @@ module lgs_parse_arbiter
 (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
-    input  logic              [ TimeW-1:0]            time_i,
     input  logic              [NumCtx-1:0]            done_i,
     input  logic              [NumCtx-1:0][PortW-1:0] port_i,
     input  logic              [NumCtx-1:0][ SeqW-1:0] seq_i,
@@ -151,7 +150,6 @@ module lgs_parse_arbiter
       perr_evt_d.perr         = sel.perr;
       perr_evt_d.policy       = sel.policy;
     end
-    slot_d.meta.ts_pipe = time_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,8 +201,5 @@ module lgs_parse_arbiter
   `LGS_ASSERT_NEVER(PortTwice_A, sel_valid_q && out_pkt_q && (sel.port == out_port_q), clk_i,
                     !rst_ni)
   `LGS_ASSERT_NEVER(TwoSlots_A, sel_valid_q && ctrl_valid_q, clk_i, !rst_ni)
-  `LGS_ASSERT(PipeTimeRises_A, slot_q.meta.kind != SlotNone && $past(slot_q.meta.kind)
-                               != SlotNone |-> slot_q.meta.ts_pipe != $past(slot_q.meta.ts_pipe),
-              clk_i, !rst_ni)
 
 endmodule

@@ -3,7 +3,9 @@
 module lgs_parse_dispatch
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STAGES = NumStagesDefault
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        enable_i,
@@ -36,6 +38,8 @@ module lgs_parse_dispatch
     DispDrain = 2'd1,
     DispHold  = 2'd2
   } disp_state_e;
+
+  localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
   disp_state_e                               state_q;
   logic        [NumPorts-1:0][  CreditW-1:0] credit_q;
@@ -156,7 +160,7 @@ module lgs_parse_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < NumPorts; p++) begin
-        credit_q[p] <= CreditW'(LaneCredits);
+        credit_q[p] <= CreditW'(Credits);
       end
       in_use_q     <= '0;
       seq_q        <= '0;
@@ -174,10 +178,10 @@ module lgs_parse_dispatch
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
-    `LGS_ASSERT(CreditMax_A, credit_q[p] <= CreditW'(LaneCredits), clk_i, !rst_ni)
+    `LGS_ASSERT(CreditMax_A, credit_q[p] <= CreditW'(Credits), clk_i, !rst_ni)
     `LGS_ASSERT_NEVER(
         CreditOverReturn_A,
-        credit_return_i[p] && (credit_q[p] == CreditW'(LaneCredits)) && !(admit && grant[p]), clk_i,
+        credit_return_i[p] && (credit_q[p] == CreditW'(Credits)) && !(admit && grant[p]), clk_i,
         !rst_ni)
     `LGS_ASSERT_NEVER(InUseUnderflow_A,
                       release_valid_i && (release_port_i == PortW'(p)) && (in_use_q[p] == '0),
@@ -187,6 +191,7 @@ module lgs_parse_dispatch
   `LGS_ASSERT_NEVER(PopEmpty_A, (desc_pop_o & ~desc_valid_i) != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(AdmitBusyCtx_A, admit && ctx_active_i[admit_ctx_o], clk_i, !rst_ni)
   `LGS_ASSERT_INIT(EnginesPowerOfTwo_A, (NumEngines & (NumEngines - 1)) == 0)
+  `LGS_ASSERT_INIT(CreditsFit_A, Credits <= LaneCreditsMax)
   `LGS_ASSERT(OnePop_A, $onehot0(desc_pop_o), clk_i, !rst_ni)
   `LGS_ASSERT(PortNotTwice_A, admit && $past(admit) |-> grant_idx != $past(grant_idx), clk_i,
               !rst_ni)

@@ -44,6 +44,32 @@ module lgs_parse_fetch
     admit_job.last = WordIdxW'((admit_limit - 1'b1) >> $clog2(BufWordBytes));
   end
 
+  // a request is raised only when no other port has one for the same engine, lower ports
+  // first, and held until granted, so an engine gets at most one window word per cycle
+  logic [NumPorts-1:0]              want;
+  logic [NumPorts-1:0]              held_q;
+  logic [NumPorts-1:0][EngineW-1:0] target;
+  logic [NumPorts-1:0]              raise;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      raise[p] = want[p];
+      for (int q = 0; q < NumPorts; q++) begin
+        if ((q != p) && (target[q] == target[p]) && (held_q[q] || (q < p && want[q]))) begin
+          raise[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      held_q <= fetch_req_o & ~fetch_gnt_i;
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     job_t                        head;
     logic                        empty;
@@ -75,7 +101,9 @@ module lgs_parse_fetch
     /* verilator lint_on PINCONNECTEMPTY */
 
     // requests, held until granted
-    assign fetch_req_o[p]  = !empty;
+    assign want[p]         = !empty && !held_q[p];
+    assign target[p]       = head.ctx[CtxW-1:LocalW];
+    assign fetch_req_o[p]  = held_q[p] || raise[p];
     assign fetch_addr_o[p] = head.ptr + BufAddrW'(word_q);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +135,12 @@ module lgs_parse_fetch
     `LGS_ASSERT(RequestHeld_A,
                 fetch_req_o[p] && !fetch_gnt_i[p] |=> fetch_req_o[p] && $stable(fetch_addr_o[p]),
                 clk_i, !rst_ni)
+
+    for (genvar q = p + 1; q < NumPorts; q++) begin : g_pair
+      `LGS_ASSERT_NEVER(OneRequestPerEngine_A,
+                        fetch_req_o[p] && fetch_req_o[q] && (target[p] == target[q]), clk_i,
+                        !rst_ni)
+    end
   end
 
 endmodule

@@ -5,13 +5,12 @@ package lgs_parse_pkg;
   // contexts
   localparam int unsigned CtxPerEngine = 4;
   localparam int unsigned NumCtx = NumEngines * CtxPerEngine;
-  localparam int unsigned EngineW = $clog2(NumEngines);
   localparam int unsigned LocalW = $clog2(CtxPerEngine);
   localparam int unsigned CtxW = $clog2(NumCtx);
   localparam int unsigned CtxCountW = $clog2(NumCtx + 1);
   localparam int unsigned LocalCountW = $clog2(CtxPerEngine + 1);
   localparam int unsigned SeqW = 8;
-  localparam int unsigned CreditW = $clog2(LaneCredits + 1);
+  localparam int unsigned CreditW = $clog2(LaneCreditsMax + 1);
 
   // window and positions
   localparam int unsigned WindowWords = WindowBytes / BufWordBytes;
@@ -41,15 +40,20 @@ package lgs_parse_pkg;
   localparam int unsigned ShareW = 6;
   localparam int unsigned ShareReset = NumCtx / 2;
   localparam int unsigned CsumRawW = 20;
+  localparam int unsigned CsumLevelW = $clog2(CsumLevels);
 
-  // checksum spans from the cursor
+  // address bytes from the cursor, read as one span from the ipv6 source address on
+  localparam int unsigned CsumAddrOff = 8;
+  localparam int unsigned CsumAddrBytes = 32;
+  localparam int unsigned CsumAddrWords = CsumAddrBytes / 2;
   localparam int unsigned CsumIpv4Off = 12;
   localparam int unsigned CsumIpv4Words = 4;
-  localparam int unsigned CsumIpv6Off = 8;
-  localparam int unsigned CsumIpv6Words = 16;
-  localparam int unsigned CsumL4Words = 2;
-  localparam int unsigned CsumBytes = 40;
   localparam int unsigned CsumGroups = 4;
+
+  // bytes a checksum role needs inside the limit
+  localparam int unsigned CsumIpv4Span = 20;
+  localparam int unsigned CsumIpv6Span = 40;
+  localparam int unsigned CsumL4Span = 4;
 
   typedef enum logic [2:0] {
     CsumNone = 3'd0,
@@ -139,7 +143,8 @@ package lgs_parse_pkg;
     logic [BufWordW-1:0] data;
   } lgs_parse_win_wr_t;
 
-  // finished context as seen by the output arbiter
+  // finished context as seen by the output arbiter. csum[k].l4_sum holds the address sum of
+  // level k here, and the output stage adds the region sum to it
   typedef struct packed {
     lgs_slot_kind_e        kind;
     logic                  epoch;
@@ -154,6 +159,62 @@ package lgs_parse_pkg;
     lgs_csum_info_t        csum;
     lgs_phv_t              phv;
   } lgs_parse_result_t;
+
+  // entry fields that act on a step, as read out of the tcam for one engine
+  typedef struct packed {
+    logic [1:0]                                la_used;
+    lgs_field_extract_t [NumFieldExtracts-1:0] fx;
+    lgs_hdr_mark_t [NumMarks-1:0]              mark;
+    logic [2:0]                                csum;
+    logic [DepthW-1:0]                         stack_max;
+    logic [7:0]                                stack_stride;
+    logic [StackIdW-1:0]                       stack_id;
+    logic                                      stack_en;
+    logic [7:0]                                run_dst;
+    logic [RunLenW-1:0]                        run_len;
+    logic [7:0]                                run_off;
+    logic [7:0]                                lc_add;
+    logic [7:0]                                lc_off;
+    logic                                      lc_en;
+    logic [7:0]                                len_min;
+    logic [1:0]                                len_scale;
+    logic [3:0]                                len_width_m1;
+    logic [4:0]                                len_pos;
+    logic [7:0]                                shift;
+    logic                                      shift_len;
+    logic [7:0]                                next_off1;
+    logic [7:0]                                next_off0;
+    logic [ParseStateW-1:0]                    next_state;
+    logic                                      accept;
+  } lgs_parse_action_t;
+
+  // context registers that the step datapath reads
+  typedef struct packed {
+    logic                             ready;
+    logic [ParseStateW-1:0]           state;
+    logic [CursorW-1:0]               cursor;
+    logic [7:0]                       off0;
+    logic [7:0]                       off1;
+    logic [CursorW-1:0]               limit;
+    logic [StepW-1:0]                 steps;
+    logic [NumStacks-1:0][DepthW-1:0] depth;
+    logic [FrameLenW-1:0]             frame_len;
+  } lgs_parse_ctx_view_t;
+
+  // context writes of the match stage
+  typedef struct packed {
+    logic                   valid;
+    logic [LocalW-1:0]      ctx;
+    logic                   hit;
+    logic                   last;
+    logic [ParseStateW-1:0] state;
+    logic [CursorW-1:0]     cursor;
+    logic [7:0]             off0;
+    logic [7:0]             off1;
+    logic                   stack_en;
+    logic [StackIdW-1:0]    stack_id;
+    logic [DepthW-1:0]      depth;
+  } lgs_parse_wb_t;
 
   // step leaving the match stage, whose checks are completed in the first extract stage
   typedef struct packed {
@@ -175,29 +236,39 @@ package lgs_parse_pkg;
     logic [RunLenW-1:0]                    run_bytes;
     logic [NumFieldExtracts-1:0][PosW-1:0] fx_pos;
     logic [PosW-1:0]                       lc_pos;
-    lgs_parse_entry_t                      entry;
+    lgs_parse_action_t                     action;
   } lgs_parse_step_t;
 
-  // context writes of one step
+  // results of one step in compact form, placed into the phv at the context write
   typedef struct packed {
-    logic                       valid;
-    logic [LocalW-1:0]          ctx;
-    logic                       apply;
-    logic                       last;
-    lgs_perr_e                  perr;
-    lgs_policy_e                policy;
-    logic [8:0]                 payload_off;
+    logic                               valid;
+    logic [LocalW-1:0]                  ctx;
+    logic                               apply;
+    logic                               last;
+    lgs_perr_e                          perr;
+    lgs_policy_e                        policy;
+    logic [8:0]                         payload_off;
+    logic [RunMaxBytes-1:0][7:0]        run_data;
+    logic [RunLenW-1:0]                 run_bytes;
+    logic [DstW-1:0]                    dst;
+    logic [NumFieldExtracts-1:0]        fx_en;
+    lgs_cnt_id_t [NumFieldExtracts-1:0] fx_dst;
+    logic [NumFieldExtracts-1:0][31:0]  fx_value;
+    logic [NumHeaders-1:0]              hdr_mask;
+    lgs_csum_role_e                     csum_role;
+    logic [7:0]                         csum_off;
+    logic [15:0]                        csum_sum;
+  } lgs_parse_apply_t;
+
+  // byte and container writes of one step
+  typedef struct packed {
     logic [ImageBytes-1:0]      img_en;
     logic [ImageBytes-1:0][7:0] img_data;
     logic [NumH-1:0]            h_en;
     logic [NumH-1:0][15:0]      h_data;
     logic [NumB-1:0]            b_en;
     logic [NumB-1:0][7:0]       b_data;
-    logic [NumHeaders-1:0]      hdr_mask;
-    lgs_csum_role_e             csum_role;
-    logic [7:0]                 csum_off;
-    logic [CsumRawW-1:0]        csum_raw;
-  } lgs_parse_apply_t;
+  } lgs_parse_write_t;
 
   function automatic logic [15:0] lgs_csum_fold(logic [CsumRawW-1:0] raw);
     logic [16:0] once;

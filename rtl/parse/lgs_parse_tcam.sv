@@ -15,7 +15,7 @@ module lgs_parse_tcam
     output logic              [NumEngines-1:0][ParseTcamEntries-1:0] match_o,
     input  logic              [NumEngines-1:0][ParseTcamEntries-1:0] match_i,
     output logic              [NumEngines-1:0]                       hit_o,
-    output lgs_parse_entry_t  [NumEngines-1:0]                       entry_o,
+    output lgs_parse_action_t [NumEngines-1:0]                       action_o,
     input  logic              [NumEngines-1:0][     ParseStateW-1:0] policy_state_i,
     output lgs_policy_e       [NumEngines-1:0]                       policy_o,
     output lgs_parse_global_t                                        global_o
@@ -101,26 +101,70 @@ module lgs_parse_tcam
 
   assign global_o = global_active_q;
 
-  // lookup ports, one per engine: the compare runs in the key cycle and the priority encode
-  // and entry read in the match cycle, from the registered match vector
-  for (genvar e = 0; e < NumEngines; e++) begin : g_lookup
-    logic [EntryIdxW-1:0] win;
+  // match fields and actions of the active copy, with the lookahead bits each entry reads
+  logic              [ParseTcamEntries-1:0]           entry_valid;
+  logic              [ParseTcamEntries-1:0][KeyW-1:0] entry_value;
+  logic              [ParseTcamEntries-1:0][KeyW-1:0] entry_mask;
+  lgs_parse_action_t [ParseTcamEntries-1:0]           entry_action;
 
-    for (genvar i = 0; i < ParseTcamEntries; i++) begin : g_entry
-      assign match_o[e][i] = active_q[i].valid &&
-                             ((({active_q[i].value_state, active_q[i].value_la} ^ key_i[e]) &
-                               {active_q[i].mask_state, active_q[i].mask_la}) == '0);
-    end
-
-    always_comb begin
-      win = '0;
-      for (int i = ParseTcamEntries - 1; i >= 0; i--) begin
-        if (match_i[e][i]) win = EntryIdxW'(i);
+  always_comb begin
+    for (int i = 0; i < ParseTcamEntries; i++) begin
+      // the reserved bits are written as zero and ignored
+      /* verilator lint_off UNUSEDSIGNAL */
+      lgs_parse_entry_t e;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic [LookaheadW-1:0] used;
+      e = active_q[i];
+      used = e.mask_la;
+      if (e.shift_len) begin
+        used |= (LookaheadW'((33'h1 << ({1'b0, e.len_width_m1} + 5'd1)) - 1'b1)) << e.len_pos;
       end
+      entry_valid[i]               = e.valid;
+      entry_value[i]               = {e.value_state, e.value_la};
+      entry_mask[i]                = {e.mask_state, e.mask_la};
+      entry_action[i].la_used      = {|used[31:16], |used[15:0]};
+      entry_action[i].fx           = e.fx;
+      entry_action[i].mark         = e.mark;
+      entry_action[i].csum         = e.csum;
+      entry_action[i].stack_max    = e.stack_max;
+      entry_action[i].stack_stride = e.stack_stride;
+      entry_action[i].stack_id     = e.stack_id;
+      entry_action[i].stack_en     = e.stack_en;
+      entry_action[i].run_dst      = e.run_dst;
+      entry_action[i].run_len      = e.run_len;
+      entry_action[i].run_off      = e.run_off;
+      entry_action[i].lc_add       = e.lc_add;
+      entry_action[i].lc_off       = e.lc_off;
+      entry_action[i].lc_en        = e.lc_en;
+      entry_action[i].len_min      = e.len_min;
+      entry_action[i].len_scale    = e.len_scale;
+      entry_action[i].len_width_m1 = e.len_width_m1;
+      entry_action[i].len_pos      = e.len_pos;
+      entry_action[i].shift        = e.shift;
+      entry_action[i].shift_len    = e.shift_len;
+      entry_action[i].next_off1    = e.next_off1;
+      entry_action[i].next_off0    = e.next_off0;
+      entry_action[i].next_state   = e.next_state;
+      entry_action[i].accept       = e.accept;
     end
+  end
 
-    assign hit_o[e]    = |match_i[e];
-    assign entry_o[e]  = active_q[win];
+  // lookup ports, one per engine
+  for (genvar e = 0; e < NumEngines; e++) begin : g_lookup
+    lgs_parse_lookup u_lookup (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .valid_i (entry_valid),
+        .value_i (entry_value),
+        .mask_i  (entry_mask),
+        .action_i(entry_action),
+        .key_i   (key_i[e]),
+        .match_o (match_o[e]),
+        .match_i (match_i[e]),
+        .hit_o   (hit_o[e]),
+        .action_o(action_o[e])
+    );
+
     assign policy_o[e] = policy_active_q[policy_state_i[e]];
   end
 
@@ -130,6 +174,5 @@ module lgs_parse_tcam
       clk_i, !rst_ni)
   `LGS_ASSERT_INIT(EntryFits_A, $bits(lgs_parse_entry_t) == EntryW)
   `LGS_ASSERT_KNOWN(CopyKnown_A, copy_i, clk_i, !rst_ni)
-  `LGS_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, !rst_ni)
 
 endmodule

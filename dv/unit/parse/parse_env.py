@@ -1,17 +1,23 @@
 import random
+import re
 from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 
-from parse_model import (Config, SLOT_CTRL, SLOT_DROP, SLOT_NONE, SLOT_PKT, SLOT_PUNT, SLOT_SCRUB,
-                         compare, decode_slot, parse)
+import sim
+from parse_model import (Config, KIND_LSB, SLOT_CTRL, SLOT_DROP, SLOT_NONE, SLOT_PKT, SLOT_PUNT,
+                         SLOT_SCRUB, compare, decode_slot, parse)
 
 NUM_PORTS = 4
 BUF_WORDS = 512
 WORD_BYTES = 64
 CREDITS = 64
+CSUM_LATENCY = int(re.search(r"CsumRegionLatency\s*=\s*(\d+)",
+                             (sim.RTL / "pkg" / "lgs_pkg.sv").read_text()).group(1))
+# a control request reaches slot_o after the arbiter, the region sums and the output register
+CTRL_LATENCY = 2 + CSUM_LATENCY + 1
 FETCH_LATENCY = 2
 DESC_W = 23
 PORT_W = 2
@@ -223,7 +229,7 @@ class ParseEnv:
             self.error(f"cycle {self.cycle}: commit_busy_o without a commit")
         slot = int(dut.slot_o.value)
         perr_evt = int(dut.perr_evt_o.value)
-        kind = (slot >> 3816) & 7
+        kind = (slot >> KIND_LSB) & 7
         evt_valid = (perr_evt >> 5) & 1
         if kind == SLOT_NONE:
             self.last_slot_port = None
@@ -421,7 +427,7 @@ class ParseEnv:
             f.cfg = self.active_cfg
             self.in_flight[p].append(f)
         if self.ctrl_queue and int(dut.ctrl_req_ready_o.value):
-            self.ctrl_expect.append((self.cycle + 2, self.ctrl_queue.popleft()))
+            self.ctrl_expect.append((self.cycle + CTRL_LATENCY, self.ctrl_queue.popleft()))
 
     def outstanding(self):
         return (sum(len(q) for q in self.pending_frames) + sum(len(q) for q in self.desc_fifo)

@@ -2,7 +2,7 @@ from parse_model import (CLS_B, CLS_H, CLS_W, CSUM_IPV4, CSUM_IPV6, CSUM_TCP, CS
                          FieldExtract, POLICY_DROP, cnt)
 
 ETH, VLAN, MPLS, MPLS_NEXT, IPV4, IPV4_PROTO, IPV6, TCP, UDP = 1, 2, 3, 4, 5, 6, 7, 8, 9
-VXLAN, INNER_ETH, INNER_IPV4, INNER_TCP, INNER_UDP = 10, 11, 12, 13, 14
+VXLAN, INNER_ETH, INNER_IPV4, INNER_TCP, INNER_UDP, IPIP = 10, 11, 12, 13, 14, 15
 LOOP = 40
 WINDOW = 50
 CHAIN = 60
@@ -72,6 +72,8 @@ def standard_entries():
                     next_off0=12, **ihl_shift))
     es.append(Entry(IPV4_PROTO, la=17 << 16, la_mask=0x00FF0000, next_state=UDP,
                     next_off0=2, **ihl_shift))
+    es.append(Entry(IPV4_PROTO, la=4 << 16, la_mask=0x00FF0000, next_state=IPIP,
+                    next_off0=0, next_off1=8, **ihl_shift))
     es.append(Entry(IPV4_PROTO, accept=True, **ihl_shift))
 
     ipv6 = dict(run_len=40, run_dst=IMG_IP, marks=[HDR_IPV6], csum=CSUM_IPV6, lc=True,
@@ -111,6 +113,10 @@ def standard_entries():
     es.append(Entry(INNER_IPV4, la=(0x45 << 24) | 17, la_mask=0xFF0000FF,
                     next_state=INNER_UDP, next_off0=2, **iip))
     es.append(Entry(INNER_IPV4, la=0x45 << 24, la_mask=0xFF000000, accept=True, **iip))
+    es.append(Entry(IPIP, la=(0x45 << 24) | 6, la_mask=0xFF0000FF, next_state=INNER_TCP,
+                    next_off0=12, **iip))
+    es.append(Entry(IPIP, la=(0x45 << 24) | 17, la_mask=0xFF0000FF, next_state=INNER_UDP,
+                    next_off0=2, **iip))
     es.append(Entry(INNER_TCP, accept=True, run_len=20, run_dst=IMG_INNER_L4,
                     marks=[HDR_INNER_TCP], csum=CSUM_TCP, shift_len=True, len_pos=28,
                     len_width=4, len_scale=2, len_min=5))

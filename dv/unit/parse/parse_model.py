@@ -141,6 +141,26 @@ def be16(data, pos):
     return (data[pos] << 8) | data[pos + 1]
 
 
+def region_sum(img, start, skip):
+    """Sum of image bytes from start to 255 in words from start, skip and skip + 1 as zero."""
+    data = bytearray(img[start:256])
+    for pos in (skip, skip + 1):
+        if start <= pos < 256:
+            data[pos - start] = 0
+    if len(data) % 2:
+        data.append(0)
+    return ones_sum(be16(data, i) for i in range(0, len(data), 2))
+
+
+@dataclass
+class CsumLevel:
+    ip_kind: int = IP_NONE
+    ip_off: int = 0
+    l4_kind: int = L4_NONE
+    l4_off: int = 0
+    l4_sum: int = 0
+
+
 @dataclass
 class Result:
     kind: int
@@ -151,11 +171,7 @@ class Result:
     img: bytearray
     h: list
     b: list
-    ip_kind: int
-    ip_off: int
-    l4_kind: int
-    l4_off: int
-    l4_sum: int
+    csum: list
     steps: int
 
 
@@ -171,8 +187,9 @@ def parse(cfg: Config, frame: bytes, port: int, ts: int):
     h = [0] * 64
     b = [0] * 64
     hdr = 0
-    ip_kind = ip_off = l4_kind = l4_off = 0
-    addr_sum = port_sum = 0
+    levels = [CsumLevel(), CsumLevel()]
+    addr_sum = [0, 0]
+    level = 0
     perr = PERR_NONE
     err_state = None
 
@@ -248,15 +265,14 @@ def parse(cfg: Config, frame: bytes, port: int, ts: int):
         for hid in e.marks:
             hdr |= 1 << ((hid + d) % 64)
         if e.csum in (CSUM_IPV4, CSUM_IPV6):
-            ip_kind = IP_V4 if e.csum == CSUM_IPV4 else IP_V6
-            ip_off = dst & 0xFF
+            if levels[level].l4_kind != L4_NONE and level == 0:
+                level = 1
             lo, hi = (12, 20) if e.csum == CSUM_IPV4 else (8, 40)
-            addr_sum = ones_sum(be16(frame, cursor + i) for i in range(lo, hi, 2))
-            l4_kind, l4_off, port_sum = L4_NONE, 0, 0
+            levels[level] = CsumLevel(IP_V4 if e.csum == CSUM_IPV4 else IP_V6, dst & 0xFF)
+            addr_sum[level] = ones_sum(be16(frame, cursor + i) for i in range(lo, hi, 2))
         elif e.csum in (CSUM_TCP, CSUM_UDP):
-            l4_kind = L4_TCP if e.csum == CSUM_TCP else L4_UDP
-            l4_off = dst & 0xFF
-            port_sum = ones_sum([be16(frame, cursor), be16(frame, cursor + 2)])
+            levels[level].l4_kind = L4_TCP if e.csum == CSUM_TCP else L4_UDP
+            levels[level].l4_off = dst & 0xFF
         if e.stack:
             depth[e.stack_id] += 1
         cursor += shift
@@ -281,19 +297,26 @@ def parse(cfg: Config, frame: bytes, port: int, ts: int):
     h[H_FRAME_LEN] = length
     h[H_TIME_LO] = ts & 0xFFFF
     h[H_TIME_HI] = (ts >> 16) & 0xFFFF
-    return Result(kind, perr, policy, cursor, hdr, img, h, b, ip_kind, ip_off,
-                  l4_kind, l4_off, ones_sum([addr_sum, port_sum]), steps)
+
+    # l4 sums over the finished image, each without its own checksum field
+    for k, lv in enumerate(levels):
+        if lv.l4_kind != L4_NONE:
+            skip = lv.l4_off + (16 if lv.l4_kind == L4_TCP else 6)
+            lv.l4_sum = ones_sum([addr_sum[k], region_sum(img, lv.l4_off, skip)])
+    return Result(kind, perr, policy, cursor, hdr, img, h, b, levels, steps)
 
 
 # slot layout, least significant field first
+CSUM_FIELDS = [("l4_sum", 16), ("l4_off", 8), ("l4_kind", 2), ("ip_off", 8), ("ip_kind", 2)]
 META_FIELDS = [
     ("ctrl_status", 4), ("ctrl_index", 16), ("ctrl_clear", 1), ("ctrl_array", 1),
     ("ctrl_op", 4), ("ctrl_stage", 4),
-    ("l4_sum", 16), ("l4_off", 8), ("l4_kind", 2), ("ip_off", 8), ("ip_kind", 2),
+    *[(f"{name}{k}", width) for k in range(2) for name, width in CSUM_FIELDS],
     ("ts_pipe", 32), ("ts_ingress", 32), ("buf_ptr", 9), ("frame_len", 14),
     ("payload_off", 9), ("perr", 3), ("hdr_valid", 64), ("port", 2), ("epoch", 1), ("kind", 3),
 ]
 PHV_BITS = 64 * 8 + 64 * 16 + 64 * 32
+KIND_LSB = PHV_BITS + sum(width for name, width in META_FIELDS if name != "kind")
 
 
 def decode_slot(v):
@@ -324,11 +347,9 @@ def compare(slot, res: Result, frame_len, port):
     chk("frame_len", slot["frame_len"], frame_len)
     chk("payload_off", slot["payload_off"], res.payload_off)
     chk("hdr_valid", slot["hdr_valid"], res.hdr_valid)
-    chk("ip_kind", slot["ip_kind"], res.ip_kind)
-    chk("ip_off", slot["ip_off"], res.ip_off)
-    chk("l4_kind", slot["l4_kind"], res.l4_kind)
-    chk("l4_off", slot["l4_off"], res.l4_off)
-    chk("l4_sum", slot["l4_sum"], res.l4_sum)
+    for k, lv in enumerate(res.csum):
+        for name, _ in CSUM_FIELDS:
+            chk(f"{name}{k}", slot[f"{name}{k}"], getattr(lv, name))
     for i in range(64):
         chk(f"B{i}", slot["b"][i], res.b[i])
         chk(f"H{i}", slot["h"][i], res.h[i])

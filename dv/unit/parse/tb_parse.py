@@ -11,9 +11,10 @@ from scapy.packet import Raw
 
 import parse_graphs as g
 from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
-from parse_model import (PERR_BUDGET, PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_NONE,
-                         PERR_STACK, PERR_TRUNC, POLICY_CONTINUE, POLICY_CPU, POLICY_DROP,
-                         SLOT_DROP, SLOT_PUNT, Entry)
+from parse_model import (IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET, PERR_LEN_MATCH,
+                         PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK, PERR_TRUNC,
+                         POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP, SLOT_PUNT, Entry,
+                         ones_sum, region_sum)
 
 MIN_FRAME = 60
 
@@ -60,6 +61,8 @@ def good_frames(rng):
         / Ether(**mac) / IP(**ip) / UDP(sport=99, dport=4000) / payload(rng, n),
         Ether(**mac) / IP(**ip) / UDP(sport=sport, dport=g.VXLAN_PORT) / VXLAN(vni=8)
         / Ether(**mac, type=0x86DD) / payload(rng, 40),
+        Ether(**mac) / IP(**ip) / IP(src="172.16.0.1", dst="172.16.9.9") / tcp / payload(rng, n),
+        Ether(**mac) / IP(**ip) / IP(src="172.16.0.2", dst="172.16.9.8") / udp,
     ]
     return [pad(s) for s in stacks]
 
@@ -214,7 +217,7 @@ async def test_throughput(dut):
             if env.slot_cycles and env.outstanding() > 100:
                 stats["cycles"] += 1
                 for e in range(8):
-                    stats["steps"] += int(dut.u_parse.g_engine[e].u_engine.pick_valid.value)
+                    stats["steps"] += int(dut.u_parse.g_engine[e].u_engine.u_step.pick_valid.value)
 
     cocotb.start_soon(probe())
     await finish(env, 20000)
@@ -449,3 +452,124 @@ async def test_length_field_pieces(dut):
             codes |= {r.perr for _, r, _, _ in env.results}
     env.check()
     assert {PERR_NONE, PERR_TRUNC} <= codes, codes
+
+
+def addr_sum(ip):
+    """Sum of the source and destination address of an IPv4 header, from scapy's fields."""
+    raw = bytes(ip)[12:20]
+    return ones_sum((raw[i] << 8) | raw[i + 1] for i in range(0, 8, 2))
+
+
+def level(slot, k):
+    return tuple(slot[f"{name}{k}"] for name in ("ip_kind", "ip_off", "l4_kind", "l4_off"))
+
+
+@cocotb.test()
+async def test_csum_levels(dut):
+    """Outer and inner checksum records of VXLAN and IP-in-IP frames, and their sums."""
+    rng = random.Random(25)
+    env = ParseEnv(dut, seed=25, gnt_prob=0.8)
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    mac = dict(dst="02:00:00:00:00:01", src="02:00:00:00:00:02")
+    cases = []
+    for _ in range(20):
+        outer = IP(src=f"10.9.{rng.randrange(256)}.{rng.randrange(256)}", dst="10.8.7.6")
+        inner = IP(src="192.168.3.4", dst=f"192.168.{rng.randrange(256)}.{rng.randrange(256)}")
+        tcp = TCP(sport=rng.randrange(1024, 65535), dport=443, flags="PA", seq=rng.getrandbits(32))
+        vxlan = (Ether(**mac) / outer / UDP(sport=rng.randrange(49152, 65535), dport=g.VXLAN_PORT)
+                 / VXLAN(vni=rng.randrange(1 << 24)) / Ether(**mac) / inner / tcp
+                 / payload(rng, rng.randrange(0, 100)))
+        ipip = Ether(**mac) / outer / inner / tcp / payload(rng, rng.randrange(0, 100))
+        for kind, pkt in (("vxlan", vxlan), ("ipip", ipip)):
+            pkt = Ether(bytes(pkt))
+            f = env.add_frame(rng.randrange(4), pad(pkt))
+            cases.append((kind, pkt, f))
+    await finish(env, 20000)
+    slots = {f.ident: s for f, _, s, _ in env.results}
+    assert len(slots) == len(cases)
+    for kind, pkt, f in cases:
+        s = slots[f.ident]
+        assert s["perr"] == PERR_NONE, (kind, s["perr"])
+        img = s["img"]
+        inner_ip = pkt[IP].payload if kind == "ipip" else pkt[VXLAN][IP]
+        inner_sum = ones_sum([addr_sum(inner_ip),
+                              region_sum(img, g.IMG_INNER_L4, g.IMG_INNER_L4 + 16)])
+        if kind == "vxlan":
+            assert level(s, 0) == (IP_V4, g.IMG_IP, L4_UDP, g.IMG_L4), level(s, 0)
+            assert level(s, 1) == (IP_V4, g.IMG_INNER_IP, L4_TCP, g.IMG_INNER_L4), level(s, 1)
+            outer_sum = ones_sum([addr_sum(pkt[IP]), region_sum(img, g.IMG_L4, g.IMG_L4 + 6)])
+            assert s["l4_sum0"] == outer_sum, (hex(s["l4_sum0"]), hex(outer_sum))
+            assert s["l4_sum1"] == inner_sum, (hex(s["l4_sum1"]), hex(inner_sum))
+        else:
+            # the inner ip header replaces the outer one, because no l4 header lies between
+            assert level(s, 0) == (IP_V4, g.IMG_INNER_IP, L4_TCP, g.IMG_INNER_L4), level(s, 0)
+            assert level(s, 1) == (IP_NONE, 0, L4_NONE, 0), level(s, 1)
+            assert s["l4_sum0"] == inner_sum, (hex(s["l4_sum0"]), hex(inner_sum))
+            assert s["l4_sum1"] == 0
+        # image bytes that no extract wrote are zero
+        assert img[g.IMG_L4 + 8:g.IMG_VXLAN] == bytes(g.IMG_VXLAN - g.IMG_L4 - 8)
+        assert img[g.IMG_INNER_L4 + 20:] == bytes(256 - g.IMG_INNER_L4 - 20)
+
+
+@cocotb.test()
+async def test_budget_last_step(dut):
+    """Budget end on the 32nd step, accept on the 32nd step, and a frame that needs 33."""
+    rng = random.Random(26)
+    env = ParseEnv(dut, seed=26)
+    await env.start()
+    stop = g.chain_entries(32)
+    stop[-1].accept = False
+    stop[-1].next_state = 0xEE
+    cases = [("stop", stop, PERR_BUDGET), ("accept", g.chain_entries(32), PERR_NONE),
+             ("long", g.chain_entries(33), PERR_BUDGET)]
+    for name, entries, code in cases:
+        env.program(g.make_config(entries, init_state=g.CHAIN, init_off0=0,
+                                  policy=POLICY_CONTINUE))
+        await env.commit()
+        frames = [env.add_frame(p, bytes(rng.getrandbits(8) for _ in range(200)))
+                  for p in range(4)]
+        await env.drain(4000)
+        by_ident = {f.ident: (r, s) for f, r, s, _ in env.results}
+        for f in frames:
+            r, s = by_ident[f.ident]
+            assert r.steps == 32 and r.perr == code, (name, r.steps, r.perr)
+            assert s["perr"] == code and s["payload_off"] == 128, (name, s["perr"])
+            # the 32nd step is applied in every case, a 33rd never
+            assert s["hdr_valid"] == (1 << 32) - 1, (name, hex(s["hdr_valid"]))
+    env.check()
+
+
+@cocotb.test()
+async def test_engine_capacity(dut):
+    """8-step frames on all four ports: every engine completes one step per cycle."""
+    env = ParseEnv(dut, seed=27, gnt_prob=1.0, credit_delay=(150, 150))
+    await env.setup(g.chain_config(8))
+    rng = random.Random(27)
+    frames_per_port = 400
+    for _ in range(frames_per_port):
+        for p in range(4):
+            env.add_frame(p, bytes(rng.getrandbits(8) for _ in range(64)))
+    stats = {"cycles": 0, "steps": [0] * 8}
+
+    async def probe():
+        while True:
+            await FallingEdge(dut.clk_i)
+            if len(env.slot_cycles) > 100 and env.outstanding() > 200:
+                stats["cycles"] += 1
+                for e in range(8):
+                    stats["steps"][e] += int(dut.u_parse.g_engine[e].u_engine.u_step
+                                             .pick_valid.value)
+
+    cocotb.start_soon(probe())
+    await finish(env, 20000)
+    assert len(env.results) == 4 * frames_per_port
+    rates = [n / stats["cycles"] for n in stats["steps"]]
+    steady = env.slot_cycles[100:-200]
+    slot_rate = (len(steady) - 1) / (steady[-1] - steady[0])
+    dut._log.info(f"over {stats['cycles']} cycles, steps per cycle by engine "
+                  f"{[round(r, 3) for r in rates]}, total {sum(rates):.3f}, "
+                  f"{slot_rate:.4f} slots per cycle")
+    assert stats["cycles"] > 500
+    assert all(r >= 0.97 for r in rates), rates
+    assert sum(rates) >= 7.9
+    assert slot_rate >= 0.99

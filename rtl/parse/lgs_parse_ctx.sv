@@ -1,0 +1,272 @@
+`include "lgs_assert.svh"
+
+module lgs_parse_ctx
+  import lgs_pkg::*;
+  import lgs_parse_pkg::*;
+(
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       alloc_i,
+    input  lgs_parse_admit_t                           admit_i,
+    input  lgs_parse_init_t                            init_i,
+    input  logic                                       win_we_i,
+    input  logic                [   WordIdxW-1:0]      win_word_i,
+    input  logic                [   BufWordW-1:0]      win_data_i,
+    input  logic                                       step_i,
+    // the engine decodes the context of a write, and the run and field extracts arrive placed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lgs_parse_wb_t                              wb_i,
+    input  logic                                       kill_i,
+    input  logic                                       apply_i,
+    input  logic                                       last_i,
+    input  lgs_parse_apply_t                           apply_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lgs_parse_write_t                           write_i,
+    input  logic                                       free_i,
+    output logic                                       active_o,
+    output logic                                       done_o,
+    output logic                                       term_o,
+    output lgs_parse_ctx_view_t                        view_o,
+    output logic                [WindowBytes-1:0][7:0] window_o,
+    output logic                [      PortW-1:0]      port_o,
+    output logic                [       SeqW-1:0]      seq_o,
+    output lgs_parse_result_t                          result_o
+);
+
+  // control
+  logic                                           active_q;
+  logic                                           term_q;
+  logic                                           done_q;
+  logic             [ WordCountW-1:0]             words_need_q;
+  logic             [ WordCountW-1:0]             words_got_q;
+  logic             [ParseStateW-1:0]             state_q;
+  logic             [    CursorW-1:0]             cursor_q;
+  logic             [            7:0]             off0_q;
+  logic             [            7:0]             off1_q;
+  logic             [      StepW-1:0]             steps_q;
+  logic             [  NumStacks-1:0][DepthW-1:0] depth_q;
+  lgs_parse_admit_t                               admit_q;
+  logic             [    CursorW-1:0]             limit_q;
+  lgs_perr_e                                      perr_q;
+  lgs_policy_e                                    policy_q;
+  logic             [            8:0]             payload_off_q;
+  logic             [ CsumLevelW-1:0]             level_q;
+  lgs_csum_info_t                                 csum_q;
+
+  // data
+  logic             [WindowBytes-1:0][       7:0] window_q;
+  logic             [ ImageBytes-1:0][       7:0] img_q;
+  logic             [       NumH-1:0][      15:0] h_q;
+  logic             [       NumB-1:0][       7:0] b_q;
+  logic             [ NumHeaders-1:0]             hdr_valid_q;
+
+  logic             [    CursorW-1:0]             alloc_limit;
+  logic             [ WordCountW-1:0]             alloc_words;
+
+  always_comb begin
+    alloc_limit = (admit_i.len > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes) :
+        CursorW'(admit_i.len);
+    alloc_words = WordCountW'((alloc_limit + CursorW'(BufWordBytes - 1)) >> $clog2(BufWordBytes));
+  end
+
+  // level a checksum role writes: an ip header after an outer l4 header opens the inner level
+  logic [CsumLevelW-1:0] role_level;
+
+  always_comb begin
+    role_level = level_q;
+    if ((apply_data_i.csum_role inside {CsumIpv4, CsumIpv6}) &&
+        (csum_q[level_q].l4_kind != L4None) && (level_q == CsumLevelW'(CsumOuter))) begin
+      role_level = CsumLevelW'(CsumInner);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      term_q        <= 1'b0;
+      done_q        <= 1'b0;
+      words_need_q  <= '0;
+      words_got_q   <= '0;
+      state_q       <= '0;
+      cursor_q      <= '0;
+      off0_q        <= '0;
+      off1_q        <= '0;
+      steps_q       <= '0;
+      depth_q       <= '0;
+      admit_q       <= '0;
+      limit_q       <= '0;
+      perr_q        <= PerrNone;
+      policy_q      <= PolicyDrop;
+      payload_off_q <= '0;
+      level_q       <= '0;
+      csum_q        <= '0;
+    end else if (alloc_i) begin
+      active_q      <= 1'b1;
+      term_q        <= 1'b0;
+      done_q        <= 1'b0;
+      words_need_q  <= alloc_words;
+      words_got_q   <= '0;
+      state_q       <= init_i.state;
+      cursor_q      <= '0;
+      off0_q        <= init_i.off0;
+      off1_q        <= init_i.off1;
+      steps_q       <= '0;
+      depth_q       <= '0;
+      admit_q       <= admit_i;
+      limit_q       <= alloc_limit;
+      perr_q        <= PerrNone;
+      policy_q      <= PolicyContinue;
+      payload_off_q <= '0;
+      level_q       <= '0;
+      csum_q        <= '0;
+    end else begin
+      if (win_we_i) begin
+        words_got_q <= words_got_q + 1'b1;
+      end
+
+      // step results
+      if (step_i && wb_i.hit) begin
+        state_q  <= wb_i.state;
+        cursor_q <= wb_i.cursor;
+        off0_q   <= wb_i.off0;
+        off1_q   <= wb_i.off1;
+        steps_q  <= steps_q + 1'b1;
+        if (wb_i.stack_en) begin
+          depth_q[wb_i.stack_id] <= wb_i.depth;
+        end
+      end
+      if ((step_i && wb_i.last) || kill_i) begin
+        term_q <= 1'b1;
+      end
+
+      // checksum records
+      if (apply_i) begin
+        unique case (apply_data_i.csum_role)
+          CsumIpv4, CsumIpv6: begin
+            level_q                    <= role_level;
+            csum_q[role_level].ip_kind <= (apply_data_i.csum_role == CsumIpv4) ? IpV4 : IpV6;
+            csum_q[role_level].ip_off  <= apply_data_i.csum_off;
+            csum_q[role_level].l4_kind <= L4None;
+            csum_q[role_level].l4_off  <= '0;
+            csum_q[role_level].l4_sum  <= apply_data_i.csum_sum;
+          end
+          CsumTcp, CsumUdp: begin
+            csum_q[level_q].l4_kind <= (apply_data_i.csum_role == CsumTcp) ? L4Tcp : L4Udp;
+            csum_q[level_q].l4_off  <= apply_data_i.csum_off;
+          end
+          default: ;
+        endcase
+      end
+
+      // finished frame, and its release, which can fall in the same cycle
+      if (last_i) begin
+        done_q        <= 1'b1;
+        perr_q        <= apply_data_i.perr;
+        policy_q      <= apply_data_i.policy;
+        payload_off_q <= apply_data_i.payload_off;
+      end
+      if (free_i) begin
+        active_q <= 1'b0;
+        done_q   <= 1'b0;
+      end
+    end
+  end
+
+  // window
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < WindowWords; w++) begin
+      if (win_we_i && (win_word_i == WordIdxW'(w))) begin
+        window_q[w*BufWordBytes+:BufWordBytes] <= win_data_i;
+      end
+    end
+  end
+
+  // phv
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      img_q       <= '0;
+      h_q         <= '0;
+      b_q         <= '0;
+      hdr_valid_q <= '0;
+    end else if (apply_i) begin
+      for (int k = 0; k < ImageBytes; k++) begin
+        if (write_i.img_en[k]) img_q[k] <= write_i.img_data[k];
+      end
+      for (int i = 0; i < NumH; i++) begin
+        if (write_i.h_en[i]) h_q[i] <= write_i.h_data[i];
+      end
+      for (int i = 0; i < NumB; i++) begin
+        if (write_i.b_en[i]) b_q[i] <= write_i.b_data[i];
+      end
+      hdr_valid_q <= hdr_valid_q | apply_data_i.hdr_mask;
+    end
+  end
+
+  // step view
+  always_comb begin
+    view_o.ready     = active_q && !term_q && (words_got_q == words_need_q);
+    view_o.state     = state_q;
+    view_o.cursor    = cursor_q;
+    view_o.off0      = off0_q;
+    view_o.off1      = off1_q;
+    view_o.limit     = limit_q;
+    view_o.steps     = steps_q;
+    view_o.depth     = depth_q;
+    view_o.frame_len = admit_q.len;
+  end
+
+  assign window_o = window_q;
+  assign active_o = active_q;
+  assign term_o   = term_q;
+  assign port_o   = admit_q.port;
+  assign seq_o    = admit_q.seq;
+
+  // a frame can be chosen for output in the cycle its last step is applied, because the
+  // arbiter reads the context one cycle later
+  assign done_o   = done_q || last_i;
+
+  // finished slot
+  always_comb begin
+    result_o = '0;
+    if (perr_q == PerrNone || policy_q == PolicyContinue) begin
+      result_o.kind = SlotPkt;
+    end else if (policy_q == PolicyCpu) begin
+      result_o.kind = SlotPunt;
+    end else begin
+      result_o.kind = SlotDrop;
+    end
+    result_o.epoch       = admit_q.epoch;
+    result_o.port        = admit_q.port;
+    result_o.policy      = policy_q;
+    result_o.hdr_valid   = hdr_valid_q;
+    result_o.perr        = perr_q;
+    result_o.payload_off = payload_off_q;
+    result_o.frame_len   = admit_q.len;
+    result_o.buf_ptr     = admit_q.ptr;
+    result_o.ts_ingress  = admit_q.ts_ingress;
+    result_o.csum        = csum_q;
+    for (int i = 0; i < NumW; i++) begin
+      result_o.phv.w[i] = {img_q[4*i], img_q[4*i+1], img_q[4*i+2], img_q[4*i+3]};
+    end
+    result_o.phv.h                   = h_q;
+    result_o.phv.b                   = b_q;
+    result_o.phv.b[CntIngressPort]   = 8'(admit_q.port);
+    result_o.phv.b[CntParseError]    = 8'(perr_q);
+    result_o.phv.b[CntEgressPort]    = 8'(admit_q.port);
+    result_o.phv.b[CntEgressQueue]   = '0;
+    result_o.phv.b[CntEgressFlags]   = '0;
+    result_o.phv.b[CntMirrorSession] = '0;
+    result_o.phv.h[CntFrameLen]      = 16'(admit_q.len);
+    result_o.phv.h[CntIngressTimeLo] = admit_q.ts_ingress[15:0];
+    result_o.phv.h[CntIngressTimeHi] = admit_q.ts_ingress[31:16];
+  end
+
+  `LGS_ASSERT_NEVER(AllocBusy_A, alloc_i && active_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_o, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WindowIdle_A, win_we_i && !active_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WindowOverrun_A, win_we_i && (words_got_q == words_need_q), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(StepOnIdle_A, step_i && !active_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ApplyOnIdle_A, (apply_i || last_i) && (!active_q || done_q), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(BudgetOverrun_A, step_i && steps_q >= StepW'(ParseBudget), clk_i, !rst_ni)
+
+endmodule
