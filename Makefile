@@ -54,7 +54,7 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
 
 synth:
-	$(MAKE) -C syn synth
+	$(MAKE) -C syn all
 
 clean:
 	rm -rf $(BUILD)

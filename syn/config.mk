@@ -21,13 +21,26 @@ export VERILOG_INCLUDE_DIRS = $(REPO)/rtl/include
 export VERILOG_DEFINES = -D LGS_MACROS
 export SDC_FILE = $(REPO)/syn/constraint.sdc
 
-# reduced sizes for unit runs, overridden by PARAMS="NAME VALUE ..."
-PARAMS_lgs_salu = DEPTH 256
-PARAMS_lgs_exact = DEPTH 256
-PARAMS_lgs_action = SALU_DEPTH 256
-PARAMS_lgs_stage = EXACT_DEPTH 256 SALU_DEPTH 256 TCAM_ENTRIES 16
+# default build; each unit is run with the parameters its parent gives it
+PARAMS_lgs_top = NUM_STAGES 8 EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
+PARAMS_lgs_ctrl = NUM_STAGES 8 EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
+PARAMS_lgs_stage = EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
+PARAMS_lgs_salu = DEPTH 4096
+PARAMS_lgs_exact = DEPTH 1024
+PARAMS_lgs_tcam = ENTRIES 128
+PARAMS_lgs_action = SALU_DEPTH 4096
 PARAMS ?= $(PARAMS_$(UNIT))
 export VERILOG_TOP_PARAMS = $(PARAMS)
+
+# units below a unit stay black boxes, timed through their boundary models
+CHILDREN_lgs_top = lgs_port_in lgs_parse lgs_stage lgs_deparse lgs_ctrl
+CHILDREN_lgs_parse = lgs_parse_engine
+CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
+CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr
+export UNIT_CHILDREN = $(CHILDREN_$(UNIT))
+export SYNTH_BLACKBOXES = $(UNIT_CHILDREN)
+MODEL_DIR ?= $(WORK_HOME)/models
+export MODEL_DIR
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
@@ -38,16 +51,20 @@ MACROS = \
   fakeram7_256x256 fakeram7_64x256 fakeram_256x128 fakeram_256x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 fakeram7_2048x39 \
   fakeram_512x8 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
+MACRO_LIBS = $(foreach m,$(MACROS),$(LIB_DIR)/$(m).lib)
+export ADDITIONAL_LEFS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
+  $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c).lef)
+export ADDITIONAL_LIBS = $(MACRO_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # corners
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) \
+  $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
+  $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c)_BC.lib)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60

@@ -12,3 +12,7 @@ set_input_delay -clock core_clock -max $in_max $data_inputs
 set_input_delay -clock core_clock -min $in_min $data_inputs
 set_output_delay -clock core_clock -max $out_max [all_outputs]
 set_output_delay -clock core_clock -min $out_min [all_outputs]
+
+# A boundary model keeps the input slew of its own run, so drive the inputs
+# as a parent's flop would.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
