@@ -171,3 +171,48 @@ Second review
      - deparse ``reset_mid_traffic``; top level
        ``tb_e2e.reset_under_traffic``, which resets the block alone while the
        traffic-manager sinks keep their open frames
+
+Area and synthesis change
+-------------------------
+
+The first RTL could not be synthesized at full size. The change to a
+per-container merge in the action unit, a byte crossbar without padding,
+log-depth shifters in the parse engine and leaf modules for layout was
+reviewed with the requirements and the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR12
+     - With operation slots typed by container class (for example 8 B, 8 H
+       and 16 W), an action that rewrites 17 W containers (both IPv6
+       addresses, both MACs, the L4 ports and the VXLAN words) holds fewer
+       than 32 operations but cannot be encoded.
+     - medium
+     - Slots stay untyped. Every slot can name any container, and the merge
+       works per container: the highest slot that names a container wins.
+     - action ``thirty_two_word_containers``, ``higher_slot_takes_container``;
+       stage ``all_operations_in_one_word``
+   * - DR13
+     - The action unit, the crossbar and a parse engine are each several
+       times the 60,000 cells that the layout flow can take on these
+       machines, and the four size parameters do not shrink them.
+     - high
+     - The three units are built from leaf modules of under about 40,000
+       cells: operation slot and write-back slice, crossbar slice and CRC
+       block, engine step datapath and context.
+     - leaf cell counts of ``make synth`` in the README
+   * - DR14
+     - With a 16-cycle stage the admission-to-streamer round trip at twelve
+       stages is about 255 cycles, which needs about 64 credits at line rate,
+       so every control slot or reorder wait costs throughput.
+     - medium
+     - Lane credits and header rows are 64 up to eight stages and 128 above.
+     - deparse ``header_rows_deep`` (twelve stages, 128 frames in flight on
+       one lane); ``tb_targets.line_rate_64`` on the twelve-stage build

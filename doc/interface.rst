@@ -269,8 +269,11 @@ Bits   Field       Meaning
 =====  ==========  ===========================================================
 
 It is updated by each uncorrectable event. When several stages report one in
-the same cycle, the highest stage number is recorded. Writing ``ECC_DBE``
-clears the count but not this register.
+the same cycle, the highest stage number is recorded. Within a stage, the
+event of the highest source is recorded, in this order from lowest to highest:
+the exact table, the action RAM copies 0 to 2, stateful arrays 0 and 1, the
+counters and the meters. Writing ``ECC_DBE`` clears the count but not this
+register.
 
 Drop and error counters
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -684,7 +687,8 @@ in the cleared counter. The number of packets that pass before a control slot
 is placed is not specified.
 
 An exact insert or delete and the lookups of packets meet in the stage. A key
-that is installed is never missed, also while it is being moved. A lookup
+that is installed is never missed, also while it is being moved, and while the
+table moves it from the stash back into a way between commands. A lookup
 during an insert or delete sees the table either before or after that command,
 and which one is not specified. Lookups after the response has been pushed
 sees the new table.
@@ -730,11 +734,11 @@ relative to ``lgs_top``. In the macro build the arrays do not exist.
 ====================  ==================================================================  ==============
 Table                 Array                                                               Word address
 ====================  ==================================================================  ==============
-Exact way ``w``       ``g_stage[s].u_stage.u_exact.g_way[w].u_ram.g_flop.mem_q``          slot
-Action copy ``c``     ``g_stage[s].u_stage.u_action.u_mem.g_copy[c].u_ram.g_flop.mem_q``  action index
-Stateful array ``a``  ``g_stage[s].u_stage.g_salu[a].u_salu.u_ram.g_flop.mem_q``          register index
-Counters              ``g_stage[s].u_stage.u_cntmtr.u_cnt.u_ram.g_flop.mem_q``            counter index
-Meters                ``g_stage[s].u_stage.u_cntmtr.u_mtr.u_ram.g_flop.mem_q``            meter index
+Exact way ``w``       ``g_stage[s].u_stage.u_exact.g_way[w].u_ram.mem_q``                  slot
+Action copy ``c``     ``g_stage[s].u_stage.u_action.u_mem.g_copy[c].u_ram.mem_q``          action index
+Stateful array ``a``  ``g_stage[s].u_stage.g_salu[a].u_salu.u_ram.mem_q``                  register index
+Counters              ``g_stage[s].u_stage.u_cntmtr.u_cnt.u_ram.mem_q``                    counter index
+Meters                ``g_stage[s].u_stage.u_cntmtr.u_mtr.u_ram.mem_q``                    meter index
 ====================  ==================================================================  ==============
 
 Action copy 0 is the shadow, copies 1 and 2 are banks 0 and 1. Flipping one

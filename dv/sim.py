@@ -6,6 +6,7 @@ import os
 from xml.etree import ElementTree
 from pathlib import Path
 
+import cocotb_tools.runner as runner_module
 from cocotb_tools.runner import Verilator, get_results
 
 ROOT = Path(__file__).resolve().parents[1]
@@ -43,8 +44,17 @@ def read_filelist(name):
 
 
 def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
-        extra_sources=(), seed=1, testcase=None, plusargs=()):
-    """Build once per build_name, run test_module, fail on any failed test."""
+        extra_sources=(), seed=1, testcase=None, plusargs=(), private=False):
+    """Build once per build_name, run test_module, fail on any failed test.
+
+    With private set, only the signals that a control file in extra_sources makes public are
+    visible to the testbench (besides arrays marked public in the RTL), which makes a large
+    build run several times faster.
+    """
+    # compile jobs at a time; the C++ is split into more, smaller files than that to keep
+    # the memory of each compile low
+    runner_module.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("LGS_BUILD_JOBS", "4"))
+    build_args = SIM_ARGS + (["--no-public-flat-rw"] if private else [])
     sources = []
     for f in filelists:
         sources += read_filelist(f)
@@ -55,7 +65,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     runner = Verilator()
 
     # one build per source state; parallel test processes share it
-    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), SIM_ARGS)).encode())
+    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), build_args)).encode())
     for source in sources + sorted((RTL / "include").glob("*")):
         digest.update(Path(source).read_bytes())
     stamp = build_dir / "build.stamp"
@@ -68,7 +78,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                 includes=[RTL / "include"],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
-                build_args=SIM_ARGS + ["-j", os.environ.get("LGS_BUILD_JOBS", "2")],
+                build_args=build_args + ["-j", "4", "--output-groups", "16"],
                 build_dir=build_dir,
                 timescale=("1ns", "1ps"),
             )

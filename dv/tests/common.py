@@ -4,6 +4,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TB = ROOT / "dv" / "tb" / "lgs_tb.sv"
+TB_PUBLIC = ROOT / "dv" / "tb" / "lgs_tb.vlt"
 
 BUILDS = {
     "top_s1": {"NUM_STAGES": 1, "EXACT_DEPTH": 256},
@@ -24,8 +25,8 @@ def run_top(test_module, build, testcase=None, seed=1):
     plusargs = [f"+{k}={v}" for k, v in parameters.items()]
     run(toplevel="lgs_tb", filelists=["lgs_top.f"], test_module=test_module,
         test_dir=Path(__file__).resolve().parent, build_name=build,
-        parameters=parameters, extra_sources=[TB], seed=seed, testcase=testcase,
-        plusargs=plusargs)
+        parameters=parameters, extra_sources=[TB_PUBLIC, TB], seed=seed, testcase=testcase,
+        plusargs=plusargs, private=True)
 
 
 def results_path():

@@ -1,9 +1,13 @@
 import random
+import time
 
 import cocotb
 import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
+from lgsmodel import phv as P
+from scapy.layers.l2 import Ether
+from scapy.packet import Raw
 
 import setups
 from common import record_result
@@ -11,11 +15,19 @@ from env import mac, regs
 from env.lgs import RSP_VALID
 from env.top import Env
 from env.traffic import FrameMaker
+from tests.cases import basic_graph as graph
 
 LATENCY_LIMIT = 200
 INSERT_LIMIT = 64
+
+# the request reaches the stage 4 cycles after the fourth descriptor write and the
+# response is readable one cycle after the stage answers
+INSERT_PATH = 5
 LINE_RATE_CYCLES = 4
 SHORT_KINDS = ("ipv4_tcp", "ipv4_udp", "vlan_ipv4", "qinq_ipv4", "mpls_ipv4", "ipv6_udp")
+PARSE_BUDGET = 32
+LOOP_STATE = 40
+LOOP_ETHERTYPE = 0x88B6
 
 
 async def bring_up(dut, seed, watchdog, programs):
@@ -74,10 +86,28 @@ async def latency(dut):
         assert result["max"] <= LATENCY_LIMIT, f"latency {result['max']} cycles over {LATENCY_LIMIT}"
 
 
-async def line_rate(e, frames_per_port, bad_fraction, seed):
+def budget_frame(rng):
+    """A 64-byte frame that runs the loop state to the end of the parse budget."""
+    return bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=LOOP_ETHERTYPE)
+                 / Raw(rng.randbytes(50)))
+
+
+def budget_graph(fw, stages):
+    """The basic graph behind two entries that loop one byte per step on a private ethertype."""
+    eth = dict(run_len=14, run_dst=graph.IMAGE["eth"][0], marks=[graph.hid("eth")], shift=14)
+    fw.parser_entry(0, value_state=graph.ETH, value_la=LOOP_ETHERTYPE << 16, mask_la=0xFFFF0000,
+                    next_state=LOOP_STATE, **eth)
+    fw.parser_entry(1, value_state=LOOP_STATE, shift=1, next_state=LOOP_STATE)
+    graph.program(fw, first_entry=2)
+    fw.parser_policy(LOOP_STATE, P.POLICY_DROP)
+
+
+async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
     """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
 
-    The scoreboard is checked by the caller after the figures are recorded.
+    Bad frames are malformed at the MAC level, or with `budget` well-formed frames that
+    exhaust the parse budget. The scoreboard is checked by the caller after the figures
+    are recorded.
     """
     rng = random.Random(seed)
     maker = FrameMaker(seed)
@@ -87,7 +117,11 @@ async def line_rate(e, frames_per_port, bad_fraction, seed):
     for port in range(4):
         for i in range(frames_per_port):
             frame = rng.choice(templates)
-            if rng.random() < bad_fraction:
+            if budget and rng.random() < bad_fraction:
+                beats = mac.good(budget_frame(rng))
+                slots = 1
+                bad += 1
+            elif not budget and rng.random() < bad_fraction:
                 kind = rng.choice(mac.MALFORMED_KINDS)
                 beats = mac.malformed(kind, frame, rng)
                 slots = -(-len(beats) // 2)
@@ -120,6 +154,7 @@ async def line_rate(e, frames_per_port, bad_fraction, seed):
         "rx_drops": sum(map(sum, e.model.rx_drops)),
         "buffer_drops": sum(d[7] for d in e.model.rx_drops),
         "tx_drops": sum(map(sum, e.model.tx_drops)),
+        "budget_errors": e.model.perr_counts[P.PERR_BUDGET],
     }
 
 
@@ -135,6 +170,32 @@ async def line_rate_64(dut):
     assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
     assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
     assert result["egress_per_cycle"] >= 0.99, f"egress {result['egress_per_cycle']} packets per cycle"
+
+
+@cocotb.test()
+async def line_rate_budget(dut):
+    """One frame in ten exhausts the parse budget: good frames all come out, the loss is reported."""
+    e = Env(dut, 200000, seed=25)
+    await e.start()
+    await setups.load(e.lgs, budget_graph, 0)
+    for program in (setups.lookup_program, setups.busy_program):
+        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 1
+    await e.lgs.wait_commit_done()
+    result = await line_rate(e, 2500, 0.1, 25, budget=True)
+    offered = result["offered_good_per_cycle"]
+    result["good_throughput_ratio"] = round(result["egress_frames"] / result["egress_window_cycles"] / offered, 4)
+
+    # a budget frame takes the parse time of four eight-step frames
+    bound = 1 - (PARSE_BUDGET // 8 - 1) * result["bad_items"] / (result["good_frames"] + result["bad_items"])
+    result["loss_bound_ratio"] = round(bound, 4)
+    dut._log.info("line rate with budget-exhausting frames: %s", result)
+    record_result(f"line_rate_budget_{e.params['NUM_STAGES']}_stages", result)
+    e.scoreboard.assert_clean()
+    assert result["budget_errors"] == result["bad_items"], "not every bad frame exhausted the budget"
+    assert result["egress_frames"] == result["good_frames"], "good frames lost"
+    assert result["buffer_drops"] == 0, "good frames dropped for buffer space"
+    assert result["good_throughput_ratio"] >= bound, "good throughput lost beyond the bad frames' parse time"
 
 
 @cocotb.test()
@@ -200,40 +261,88 @@ async def timed_insert(lgs, harness, key, action, data):
 
 @cocotb.test()
 async def cuckoo_inserts(dut):
-    """1,000 inserts under full traffic up to 90% load, each answered within 64 cycles."""
-    e = await bring_up(dut, 24, 3000000, [setups.lookup_program])
+    """1,000 timed inserts under line-rate traffic on four ports, from the starting load up to 90%."""
+    e = await bring_up(dut, 24, 8000000, [setups.lookup_program, setups.busy_program])
     rng = random.Random(24)
     maker = FrameMaker(24)
     capacity = 4 * e.params["EXACT_DEPTH"]
+    timed = 1000
     target = int(0.9 * capacity)
+    start_load = target - timed
     pool = FlowPool(maker, [maker.sized(64) for _ in range(32)])
-    stop = {"now": False}
-    cocotb.start_soon(feed_traffic(e, pool, stop, rng))
 
+    # fill to the starting load without traffic, descriptors pipelined
     installed = 0
     full = 0
+    while installed < start_load:
+        flows = [pool.new_flow() for _ in range(min(64, start_load - installed))]
+        descriptors = []
+        for number, (key, _) in enumerate(flows):
+            descriptors += enc.exact_insert(0, key, setups.ACT_EGRESS, 4 + number % 200)
+        responses = [r for r in await e.lgs.run(descriptors) if r.opcode == enc.OP_EXACT_INSERT]
+        for flow, rsp in zip(flows, responses):
+            if rsp.status == enc.ST_OK:
+                installed += 1
+                (pool.hot if installed % 16 == 0 else pool.cold).append(flow)
+            else:
+                full += 1
+    dut._log.info("filled to %d of %d entries, %d FULL", installed, capacity, full)
+
+    stop = {"now": False}
+    cocotb.start_soon(feed_traffic(e, pool, stop, rng))
+    await e.harness.cycles(200)
     timings = []
     moves_seen = []
-    for number in range(1000):
-        if installed >= target:
-            victim = pool.cold.pop(rng.randrange(len(pool.cold)))
-            assert await e.lgs.exact_delete(0, victim[0]) == enc.ST_OK
-            installed -= 1
+    for number in range(timed):
         key, frame = pool.new_flow()
         rsp, cycles = await timed_insert(e.lgs, e.harness, key, setups.ACT_EGRESS, 4 + number % 200)
         timings.append(cycles)
         if rsp.status == enc.ST_FULL:
             full += 1
             continue
-        assert rsp.status == enc.ST_OK, f"insert {number} at load {installed / capacity:.2f}: {rsp.name}"
+        assert rsp.status == enc.ST_OK, f"insert {number} at load {installed / capacity:.3f}: {rsp.name}"
         installed += 1
         moves_seen.append(rsp.moves)
         (pool.hot if number % 3 == 0 else pool.cold).append((key, frame))
     stop["now"] = True
     await e.finish()
+    limit = INSERT_LIMIT + INSERT_PATH
     result = {"inserts": len(timings), "max_cycles": max(timings), "mean_cycles": round(sum(timings) / len(timings), 1),
-              "over_limit": sum(1 for t in timings if t > INSERT_LIMIT), "max_moves": max(moves_seen), "full": full,
-              "final_load": round(installed / capacity, 3), "limit": INSERT_LIMIT}
+              "over_limit": sum(1 for t in timings if t > limit), "max_moves": max(moves_seen, default=0),
+              "full": full, "start_load": round(start_load / capacity, 3),
+              "final_load": round(installed / capacity, 3), "limit": limit, "exact_depth": e.params["EXACT_DEPTH"],
+              "egress_frames": sum(e.scoreboard.received)}
     dut._log.info("cuckoo inserts: %s", result)
     record_result("cuckoo_inserts", result)
-    assert result["over_limit"] == 0, f"{result['over_limit']} inserts took over {INSERT_LIMIT} cycles"
+    assert result["over_limit"] == 0, f"{result['over_limit']} inserts took over {limit} cycles"
+
+
+@cocotb.test()
+async def sim_speed(dut):
+    """Simulated cycles per second, idle and under line-rate traffic through every stage.
+
+    Rates are given per wall-clock second and per second of processor time of the simulator
+    process, which does not depend on the load of the machine.
+    """
+    e = await bring_up(dut, 26, 400000, [setups.lookup_program, setups.busy_program])
+    maker = FrameMaker(26)
+    templates = short_frames(maker, 16)
+    figures = {"stages": e.params["NUM_STAGES"]}
+
+    async def measure(name, cycles):
+        first = e.harness.cycle
+        wall, cpu = time.perf_counter(), time.process_time()
+        await e.harness.cycles(cycles)
+        done = e.harness.cycle - first
+        figures[f"{name}_cycles_per_second"] = round(done / (time.perf_counter() - wall), 1)
+        figures[f"{name}_cycles_per_cpu_second"] = round(done / (time.process_time() - cpu), 1)
+
+    await measure("idle", 2000)
+    for port in range(4):
+        for i in range(600):
+            e.sources[port].send(mac.good(templates[(port + i) % len(templates)]), gap=LINE_RATE_CYCLES - 2)
+    await measure("traffic", 2000)
+    e.harness.extend(100000)
+    await e.finish()
+    dut._log.info("simulation speed: %s", figures)
+    record_result(f"sim_speed_{e.params['NUM_STAGES']}_stages", figures)

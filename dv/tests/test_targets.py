@@ -1,18 +1,32 @@
 import pytest
 from common import run_top
 
+LONG = pytest.mark.long
 
-@pytest.mark.parametrize("build", ["top_s1", pytest.param("top_s8", marks=pytest.mark.long)])
+
+@pytest.mark.parametrize("build", ["top_s1", pytest.param("top_s8", marks=LONG),
+                                   pytest.param("top_s12", marks=LONG)])
 def test_latency(build):
     run_top("tb_targets", build, testcase="latency")
 
 
-@pytest.mark.long
-@pytest.mark.parametrize("testcase", ["line_rate_64", "line_rate_malformed"])
-def test_line_rate(testcase):
+@LONG
+@pytest.mark.parametrize("build", ["top_s8", "top_s12"])
+def test_line_rate_64(build):
+    run_top("tb_targets", build, testcase="line_rate_64")
+
+
+@LONG
+@pytest.mark.parametrize("testcase", ["line_rate_malformed", "line_rate_budget"])
+def test_line_rate_bad_frames(testcase):
     run_top("tb_targets", "top_s8", testcase=testcase)
 
 
-@pytest.mark.long
+@LONG
 def test_cuckoo_inserts():
-    run_top("tb_targets", "top_s1", testcase="cuckoo_inserts")
+    run_top("tb_targets", "top_s8", testcase="cuckoo_inserts")
+
+
+@LONG
+def test_sim_speed():
+    run_top("tb_targets", "top_s8", testcase="sim_speed")

@@ -1,0 +1,15 @@
+import pytest
+from common import run_top
+
+TESTS = ["exact_entry_errors", "action_word_errors", "stateful_word_errors", "counter_errors",
+         "meter_errors", "scrub_every_ram", "scrub_during_inserts", "scrub_action_copies"]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_errors_two_stages(testcase):
+    run_top("tb_errors", "top_s2", testcase=testcase)
+
+
+@pytest.mark.long
+def test_scrub_every_ram_eight_stages():
+    run_top("tb_errors", "top_s8", testcase="scrub_every_ram")
