@@ -288,6 +288,14 @@ async def stash_keys(dut):
     bench.check()
     await bench.check_structure()
 
+    # the entry count follows deletes from the stash, so an emptied table takes seeds
+    for key in bench.key_list():
+        req = await bench.delete(key)
+        assert req.status == ST_OK, f"key {key:#x} gave {req.status}"
+    await bench.cycles(20)
+    req = await bench.seed(0x0BADCAFE, 0x600DF00D)
+    assert req.status == ST_OK, f"seed write on an empty table gave {req.status}"
+
 
 @cocotb.test(timeout_time=100, timeout_unit="ms")
 async def victim_double_error(dut):
