@@ -133,9 +133,9 @@ module lgs_action
   endfunction
 
   function automatic logic [31:0] index_value(
-      lgs_index_kind_e kind, logic [4:0] shift, logic [31:0] value, logic [31:0] hash0,
-      logic [31:0] hash1, logic [31:0] data, int unsigned depth);
-    return lgs_index_source(kind, shift, hash0, hash1, value, data) & 32'(depth - 1);
+      lgs_index_kind_e kind, logic [4:0] shift, logic [31:0] value, logic [31:0] first_hash,
+      logic [31:0] second_hash, logic [31:0] data, int unsigned depth);
+    return lgs_index_source(kind, shift, first_hash, second_hash, value, data) & 32'(depth - 1);
   endfunction
 
   always_comb begin
