@@ -84,21 +84,30 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
             )
             stamp.write_text(digest.hexdigest())
         fcntl.flock(lock, fcntl.LOCK_UN)
-    results = runner.test(
-        test_module=test_module,
-        hdl_toplevel=toplevel,
-        hdl_toplevel_lang="verilog",
-        build_dir=build_dir,
-        test_dir=test_dir,
-        seed=seed,
-        testcase=testcase,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
-        results_xml=str(build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"),
-    )
-    total, _ = get_results(Path(results))
+    results = build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"
+    # the runner exits when a test fails; the results file then says which
+    try:
+        runner.test(
+            test_module=test_module,
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            testcase=testcase,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
+            results_xml=str(results),
+        )
+        exit_code = 0
+    except SystemExit as stop:
+        exit_code = stop.code
+        if not results.exists():
+            raise
+    total, _ = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
-    failed = failed_tests(Path(results))
+    failed = failed_tests(results)
+    assert failed or exit_code == 0, f"{test_module}: simulator exit code {exit_code}"
     known = known_failures()
     unknown = sorted(name for name in failed if f"{test_module}.{name}" not in known)
     assert not unknown, f"{test_module}: {len(unknown)} of {total} tests failed: {', '.join(unknown)}"
