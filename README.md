@@ -154,28 +154,36 @@ timed. Cells are counted before that buffering and without macros.
 | `lgs_xbar_crc` | 7,171 | 0 | 880 | 43 |
 | `lgs_xbar_hash` (8 slices and 2 CRC blocks) | 242,248 | 0 | 470 | 33 |
 | `lgs_deparse` | 465,957 | 160 | 175 | 21 |
-@SYNTH2@
-The crossbar meets its goal of 350,000 cells. The parts of the action unit
-were synthesized one by one (`make -C syn synth UNIT=<leaf>`): an operation
-slot is 9,182 cells, a 32-bit write-back slice 18,334, a 16-bit slice 18,958
-and `lgs_action_mem` 146,189, which add up to about 610,000 cells for
-`lgs_action` against the goal of 500,000. The parse engine is 214,512 cells
-against 120,000, with a worst setup slack of -182 ps in its own run.
+| `lgs_action_slot` | 9,182 | 0 | 690 | 33 |
+| `lgs_action_mem` | 146,189 | 228 | 428 | 30 |
+| `lgs_action` (32 slots and the memory) | 620,078 | 228 | 414 | 33 |
+| `lgs_parse_ctx` | 23,670 | 0 | 911 | 38 |
+| `lgs_parse_engine` (4 contexts) | 216,960 | 0 | -243 | 33 |
+The crossbar meets its goal of 350,000 cells. The action unit (goal 500,000)
+and the parse engine (goal 120,000) do not, and the engine misses 1,667 ps.
+`lgs_parse`, `lgs_stage` and `lgs_top` have not been synthesized, so the whole
+design has not been timed (see the known issues).
 
 ## Known issues
 
-- The parse engine is 214,512 cells against the goal of 120,000 (305,000
+- The parse engine is 216,960 cells against the goal of 120,000 (305,000
   before the shifter restructure), and its step loop does not close at
-  1,667 ps: its own synthesis run has a worst setup slack of -182 ps, and the
-  key output arrives at 1,250 ps, which leaves too little for the parse TCAM
-  compare and the match cycle. Registering the lookahead positions of each
+  1,667 ps: `make synth` gives a worst setup slack of -243 ps (total -4,933 ps)
+  from the step output into the first extract register, about 35 cells deep,
+  and the key output arrives at 1,250 ps, which leaves too little for the
+  parse TCAM compare. Registering the lookahead positions of each
   context and moving the length-field and cursor arithmetic out of the match
   cycle is the next step. `lgs_parse` as a whole has not been synthesized.
-- `lgs_action` adds up to about 610,000 cells from its parts against the goal
-  of 500,000 (1.2 million generic gates before the restructure). The largest
+- `lgs_action` is 620,078 cells against the goal of 500,000 (1.2 million
+  generic gates before the restructure). The largest
   parts left are the 27 SECDED decoders and encoders of the action RAMs and
   the operand reads of the 32 slots.
-@SYNTH_MISSING@
+- The full-size design has not been synthesized and timed as a whole:
+  `lgs_parse` did not finish synthesis within 20 minutes on this machine, and
+  `lgs_stage` and `lgs_top` were not started. `make synth` runs them in order,
+  and the per-unit figures are in the table above. The action unit's boundary
+  model holds 18,304 combinational arcs (for example `color_i` to `phv_o`),
+  which the stage run will have to time.
 - `lgs_port_in` is not registered at its boundary: its buffer grants
   (`fetch_gnt_o`, `pay_gnt_o`) depend combinationally on the requests, and
   `rx_tready_o` on `enable_i`.
