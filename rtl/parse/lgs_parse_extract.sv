@@ -145,6 +145,9 @@ module lgs_parse_extract
   assign kill_ctx_o = step_i.ctx;
   assign stack_off = DstW'(step_i.depth) * DstW'(action.stack_stride);
 
+  logic [CsumAddrWords-1:0][15:0] addr_word;
+  logic [   CsumGroups-1:0][17:0] addr_group;
+
   always_comb begin
     x2_d = '0;
     x2_d.valid = step_i.valid;
@@ -204,9 +207,6 @@ module lgs_parse_extract
   end
 
   // address words of the role, in four partial sums
-  logic [CsumAddrWords-1:0][15:0] addr_word;
-  logic [   CsumGroups-1:0][17:0] addr_group;
-
   always_comb begin
     for (int i = 0; i < CsumAddrWords; i++) begin
       unique case (action.csum)
