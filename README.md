@@ -221,4 +221,9 @@ design has not been timed (see the known issues).
   eqy or mcy proof that the requirement asks for.
 - The model answers `OpMeterCfg` on a meter with an uncorrectable error with
   StOk, while the stateful format says that the command returns StEccError.
+- `make lint` was run on this RTL for the default build (Verilator `-Wall`
+  clean, about 15 GB and 8 minutes) and the smallest build. Verilator was not
+  run on the largest build (twelve stages, exact depth 4,096, stateful depth
+  16,384), whose memory may exceed 24 GB; slang passes on all three.
+  `.ci/run` as a whole was not run to its end on this RTL.
 - The coverage and formal targets and `make pnr` are not built yet.
