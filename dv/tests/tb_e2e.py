@@ -8,7 +8,8 @@ from lgsmodel import encoder as enc
 
 import setups
 from env import mac, regs
-from env.monitor import SLOT_CTRL, SLOT_PKT
+from env.backdoor import EXACT, Backdoor, decode_entry
+from env.monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_PKT
 from env.top import Env
 from env.traffic import KINDS, FrameMaker
 from lgsmodel.exact import key_for_slots
@@ -16,7 +17,11 @@ from lgsmodel.ingress import RX_KEEP_LAST
 from tests.cases import parse_budget, vxlan_rewrite
 
 WATCHDOG = 600000
+# AXI4-Lite writes of one descriptor, with margin
+COMMIT_PUSH_CYCLES = 24
 STAGES_BUILT = int(cocotb.plusargs.get("NUM_STAGES", 8))
+# exact key of setups.tcp_key_select in a frame of setups.tcp_frame_for_key
+TCP_KEY_BYTES = slice(26, 42)
 
 
 async def bring_up(dut, seed, programs=(), watchdog=WATCHDOG):
@@ -106,9 +111,10 @@ async def register_back_to_back(dut):
     maker = FrameMaker(13)
     ports = ports_of(e)
     total = 0
+    # two-beat frames with two idle cycles are line rate, one packet per cycle over four ports
     for i in range(600):
         port = ports[i % len(ports)]
-        e.sources[port].send(mac.good(maker.sized(64 + (i % 3) * 4)), gap=2)
+        e.sources[port].send(mac.good(maker.sized(60 + i % 5)), gap=2)
         total += 1
     reads = 0
     while not all(source.idle() for source in e.sources):
@@ -165,20 +171,49 @@ async def commit_in_flight(dut):
     e = await bring_up(dut, 15, [setups.lookup_program])
     maker = FrameMaker(15)
     ports = ports_of(e)
-    for i in range(500):
+
+    # a slow traffic manager keeps old-epoch frames in the egress lanes across the switch
+    for sink in e.sinks:
+        sink.backpressure(0.15)
+    for i in range(800):
         e.sources[ports[i % len(ports)]].send(mac.good(maker.sized(64)), gap=1)
     await e.harness.cycles(200)
     await e.lgs.call(e.lgs.calls.stage_policy(0, default_action=setups.ACT_QUEUE9))
+    commit_start = e.harness.cycle
     assert await e.lgs.commit() == 2
     await e.lgs.call(e.lgs.calls.stage_policy(0, default_action=setups.ACT_NOP))
     await e.lgs.wait_commit_done()
     await e.harness.cycles(300)
     assert await e.lgs.commit() == 3
     await e.finish()
+    # old-epoch packets leaving the parser after the commit descriptor was written ran through
+    # the stages while the commit copied the shadow, and frames of both epochs shared the lanes
+    first_new = min(slot.cycle for slot in e.monitor.slots if slot.kind == SLOT_PKT and slot.epoch == 0)
+    during_copy = [sum(1 for slot in e.monitor.slots if slot.kind == SLOT_PKT and slot.port == port
+                       and commit_start + COMMIT_PUSH_CYCLES < slot.cycle < first_new) for port in ports]
+    both_in_lanes = [0] * len(ports)
+    for port in ports:
+        slots = [slot for slot in e.monitor.slots if slot.kind in FRAME_SLOTS and slot.port == port]
+        admitted = dict(zip(e.model.egress[port], (slot.cycle for slot in slots)))
+        sent = [i for i in e.model.egress[port] if e.model.packets[i].egress.sent]
+        for pkt_id, frame in zip(sent, e.sinks[port].frames):
+            if admitted[pkt_id] < first_new and frame.sof_cycle > first_new:
+                both_in_lanes[port] += 1
+    dut._log.info("commit written from cycle %d, first new-epoch slot in cycle %d", commit_start, first_new)
+    dut._log.info("old-epoch slots per port after the commit was written: %s", during_copy)
+    dut._log.info("old-epoch frames leaving after the first new-epoch slot, per port: %s", both_in_lanes)
+    assert all(during_copy), f"ports without an old-epoch packet in flight during the commit: {during_copy}"
     queues = [pkt.egress.tuser.queue for pkt in e.model.packets.values()]
     assert 9 in queues and 0 in queues, "traffic did not span both configurations"
     epochs = {pkt.epoch for pkt in e.model.packets.values()}
     assert epochs == {0, 1}, f"packet epochs {epochs}"
+
+    # along each port, the epoch changes once per commit and never goes back
+    for port in ports:
+        order = [slot.epoch for slot in e.monitor.slots if slot.kind == SLOT_PKT and slot.port == port]
+        changes = sum(1 for a, b in zip(order, order[1:]) if a != b)
+        assert changes <= 2, f"port {port}: the epoch bit changed {changes} times over two commits"
+        assert 0 in order and 1 in order, f"port {port}: traffic did not span the first commit"
 
 
 @cocotb.test()
@@ -368,6 +403,8 @@ async def cuckoo_move_lookups(dut):
             await FallingEdge(dut.clk)
 
     feeders = [cocotb.start_soon(feed(port)) for port in PORTS]
+    watch = MoveLookups(e, Backdoor(dut, e.params), sorted({2 * c + i for c in range(6) for i in range(2)}))
+    watcher = cocotb.start_soon(watch.run())
     moves = []
     data = {}
     for members in clusters:
@@ -393,8 +430,17 @@ async def cuckoo_move_lookups(dut):
     for feeder in feeders:
         await feeder
     await e.finish()
+    watch.running = False
+    await watcher
     dut._log.info("moves per insert: %s, %d of %d keys installed", moves, len(moves), len(data))
     assert sum(moves) > 0, "no insert moved a key"
+
+    # the stage presents the lookup of a slot 3 cycles after the slot leaves the parser
+    near = watch.lookups_at_moves()
+    dut._log.info("%d moved copies written, %d lookups of the moved key within a cycle of the write",
+                  len(watch.moved), near)
+    assert watch.moved, "no moved copy seen in the way RAMs"
+    assert near > 0, "no lookup of a moved key in the cycle of its move"
     looked_up = sum(1 for pkt in e.model.packets.values() if pkt.egress.tuser.egress_port >= 4)
     assert looked_up == len(e.model.packets), "a packet of an installed key missed in the model"
 
@@ -441,3 +487,58 @@ async def keep_zero_tlast(dut):
     for port in PORTS:
         assert e.model.rx_drops[port][RX_KEEP_LAST] == 24, f"port {port}: {e.model.rx_drops[port]}"
     assert sum(e.scoreboard.received) == 4 * 96, f"received {e.scoreboard.received}"
+
+
+class MoveLookups:
+    """Way words of some slots sampled every cycle, and the exact keys of the packet slots.
+
+    A moved copy is a write of a key that was already held in another slot. Each packet
+    slot is paired with the cycle its stage 0 lookup is presented, 3 cycles after the slot
+    leaves the parser.
+    """
+
+    LOOKUP_DELAY = 3
+
+    def __init__(self, e, backdoor, slots):
+        self.e = e
+        self.arrays = [backdoor.array(EXACT, 0, way) for way in range(4)]
+        self.places = [(way, slot) for way in range(4) for slot in slots]
+        self.moved = []
+        self.lookups = {}
+        self.running = True
+        previous = e.monitor.on_slot
+
+        def on_slot(slot):
+            waiting = e.model.waiting[slot.port]
+            if slot.kind == SLOT_PKT and waiting:
+                frame = e.model.packets[waiting[0]].frame
+                cycle = slot.cycle + self.LOOKUP_DELAY
+                self.lookups.setdefault(frame[TCP_KEY_BYTES], []).append(cycle)
+            previous(slot)
+
+        e.monitor.on_slot = on_slot
+
+    def _read(self):
+        words = {}
+        for way, slot in self.places:
+            valid, key, _, _ = decode_entry(int(self.arrays[way][slot].value))
+            if valid:
+                words[(way, slot)] = key.to_bytes(16, "little")
+        return words
+
+    async def run(self):
+        before = self._read()
+        while self.running:
+            await FallingEdge(self.e.dut.clk)
+            now = self._read()
+            for place, key in now.items():
+                if before.get(place) != key and key in before.values():
+                    self.moved.append((self.e.harness.cycle, key))
+            before = now
+
+    def lookups_at_moves(self):
+        """Lookups of a moved key presented within one cycle of the write of its new copy."""
+        count = 0
+        for cycle, key in self.moved:
+            count += sum(1 for at in self.lookups.get(key, []) if abs(at - cycle) <= 1)
+        return count

@@ -3,15 +3,19 @@ import random
 import cocotb
 import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge, ReadOnly
+from cocotb.types import LogicArray
+from lgsmodel import ecc
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
 from lgsmodel.crc import exact_index_pair, exact_way_indices
+from lgsmodel.exact import key_for_slots
 
 import setups
 from env import mac, regs
 from env.backdoor import (ACTION, COUNTER, EXACT, METER, SALU0, SALU1, TABLES, Backdoor,
                           action_index, dbe_loc, decode_entry, exact_index)
+from env.lgs import CommandFailed
 from env.top import Env
 from env.traffic import FrameMaker
 
@@ -22,6 +26,7 @@ SETTLE = 400
 
 ACT_METER = 7
 METER_INDEX = 9
+METER_RATES = (1 << 20, 100000, 1 << 21, 200000)
 ERROR_DATA = 0x55
 
 
@@ -155,6 +160,8 @@ async def clear_ecc(e):
     await e.lgs.write(regs.ECC_SBE, 0)
     await e.lgs.write(regs.ECC_DBE, 0)
     await e.lgs.write(regs.IRQ_STATUS, regs.IRQ_ECC_DBE)
+    e.model.ecc.clear_sbe()
+    e.model.ecc.clear_dbe()
 
 
 async def irq_level(e):
@@ -170,9 +177,58 @@ async def send_and_drain(e, frames, port=0):
     await e.harness.cycles(20)
 
 
+async def answer_of(e, descriptors):
+    """Status name of the last response of one call, also when the model expected another."""
+    try:
+        rsp = await e.lgs.call(descriptors)
+    except CommandFailed as failure:
+        e.checks.failed.append(str(failure))
+        rsp = e.lgs.history[-1][1]
+    return rsp.name
+
+
 async def check_counts(e, stimulus, sbe, dbe):
     seen = await ecc_counts(e)
     e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE", (sbe, dbe), seen)
+
+
+async def check_model_counts(e, stimulus):
+    """ECC_SBE and ECC_DBE against the events of the model since the last clear."""
+    want = (e.model.ecc.sbe, e.model.ecc.dbe)
+    e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", want, await ecc_counts(e))
+
+
+def model_word(location):
+    """(unit, index) of a backdoor location as the model and ECC_DBE_LOC name it."""
+    table, _, unit, index = location
+    if table == EXACT:
+        return table, exact_index(unit, index)
+    if table == ACTION:
+        return table, action_index(unit, index)
+    return table, index
+
+
+async def plant(e, location, dbe=False, bit=7):
+    """One bit error through the backdoor, planted in the model as well."""
+    if dbe:
+        await e.backdoor.plant_dbe(location)
+    else:
+        await e.backdoor.plant_sbe(location, bit=bit)
+    table, stage, unit, index = location
+    location = (table, stage, unit, index % e.backdoor.depth[table])
+    e.model.stages[stage].plant(*model_word(location), ecc.DBE if dbe else ecc.SBE)
+    return location
+
+
+async def restore_planted(e):
+    """Every planted word back to its value before the first flip, in the model too."""
+    for location in list(e.backdoor.planted):
+        await e.backdoor.write(*location, e.backdoor.original(location))
+        unit, index = model_word(location)
+        stage = e.model.stages[location[1]]
+        stage.faults.repair(unit, index)
+        stage.dbe.get(unit, set()).discard(index)
+    e.backdoor.forget()
 
 
 async def check_dbe_report(e, stimulus, stage, table, index):
@@ -305,6 +361,15 @@ async def stateful_word_errors(dut):
     e.backdoor.forget()
     await clear_ecc(e)
 
+    # a register read writes the corrected word back
+    await e.backdoor.plant_sbe((SALU0, 0, 0, index + 2), bit=17)
+    for _ in range(2):
+        await e.lgs.reg_read(0, 0, index + 2)
+    await check_counts(e, "stateful SBE, two register reads", 1, 0)
+    e.checks.expect("stateful SBE after a register read: stored word", [], e.backdoor.damaged())
+    e.backdoor.forget()
+    await clear_ecc(e)
+
     # double-bit error: output zero, no write-back, every access reports it
     location = (SALU1, 0, 0, index)
     await e.backdoor.plant_dbe(location)
@@ -342,6 +407,16 @@ async def counter_errors(dut):
     await check_counts(e, f"counter SBE in stage {last}, one packet", 1, 0)
     await e.lgs.counter_read(last, index)
     await check_counts(e, f"counter SBE in stage {last}, one packet and a read", 1, 0)
+    e.backdoor.forget()
+    await clear_ecc(e)
+
+    # a read without clear writes the corrected pair back
+    await e.backdoor.plant_sbe((COUNTER, 0, 0, index + 5), bit=40)
+    for _ in range(2):
+        await e.lgs.counter_read(0, index + 5)
+    await check_counts(e, "counter SBE, two reads without clear", 1, 0)
+    e.checks.expect("counter SBE after a read: stored word", [], e.backdoor.damaged())
+    e.backdoor.forget()
     await clear_ecc(e)
 
     await e.backdoor.plant_dbe((COUNTER, 0, 0, index))
@@ -364,7 +439,7 @@ async def meter_errors(dut):
     """Errors in a meter: the color is kept on a corrected error and red on an uncorrectable one."""
     e = await bring_up(dut, 45, [meter_program])
     maker = FrameMaker(45)
-    assert await e.lgs.meter_cfg(0, METER_INDEX, 1 << 20, 100000, 1 << 21, 200000) == enc.ST_OK
+    assert await e.lgs.meter_cfg(0, METER_INDEX, *METER_RATES) == enc.ST_OK
     await send_and_drain(e, [maker.sized(64)])
 
     await e.backdoor.plant_sbe((METER, 0, 0, METER_INDEX), bit=3)
@@ -381,6 +456,28 @@ async def meter_errors(dut):
     await check_dbe_report(e, "meter DBE", 0, METER, METER_INDEX)
     last = e.model.packets[max(e.model.packets)]
     e.checks.expect("meter DBE: model color in the queue field", S.RED, last.egress.tuser.queue)
+
+    # a configuration rewrites the damaged meter and still reports the word it read
+    await clear_ecc(e)
+    status = await answer_of(e, enc.meter_cfg(0, METER_INDEX, *METER_RATES))
+    e.checks.expect("OpMeterCfg of the meter with a DBE", "StEccError", status)
+    await check_counts(e, "meter DBE, OpMeterCfg", 0, 1)
+    await check_dbe_report(e, "meter DBE, OpMeterCfg", 0, METER, METER_INDEX)
+    e.checks.expect("meter DBE after OpMeterCfg: stored word", [], e.backdoor.damaged())
+    e.backdoor.forget()
+    await send_and_drain(e, [maker.sized(64), maker.sized(64)])
+    await check_counts(e, "meter reconfigured, two packets", 0, 1)
+    status = await answer_of(e, enc.meter_cfg(0, METER_INDEX, *METER_RATES))
+    e.checks.expect("OpMeterCfg of the repaired meter", "StOk", status)
+
+    # a corrected error in the word that a configuration replaces
+    await clear_ecc(e)
+    await e.backdoor.plant_sbe((METER, 0, 0, METER_INDEX), bit=70)
+    status = await answer_of(e, enc.meter_cfg(0, METER_INDEX, *METER_RATES))
+    e.checks.expect("OpMeterCfg of the meter with an SBE", "StOk", status)
+    await check_counts(e, "meter SBE, OpMeterCfg", 1, 0)
+    e.checks.expect("meter SBE after OpMeterCfg: stored word", [], e.backdoor.damaged())
+    await send_and_drain(e, [maker.sized(64)])
     await e.finish()
     e.checks.done()
 
@@ -432,10 +529,7 @@ async def plant_everywhere(e, index, dbe=False):
     """One error in every RAM of every stage at one scrub index; returns the locations."""
     locations = [loc for table in TABLES for loc in e.backdoor.locations(table, index)]
     for loc in locations:
-        if dbe:
-            await e.backdoor.plant_dbe(loc)
-        else:
-            await e.backdoor.plant_sbe(loc, bit=7)
+        await plant(e, loc, dbe=dbe)
     return locations
 
 
@@ -496,11 +590,13 @@ async def scrub_every_ram(dut):
     await scrub_pass(e, start, (index - start) % SCRUB_WRAP + 1, 16)
     await check_counts(e, f"one SBE in each of the {len(locations)} RAMs, scrub under traffic",
                        len(locations), 0)
+    await check_model_counts(e, "SBE scrub pass under traffic")
     e.checks.expect("SBE words left uncorrected by the scrub pass", [], e.backdoor.damaged())
     after_pass = await ecc_counts(e)
     await read_stateful(e, index)
     e.checks.expect("stateful, counter and meter words read after the scrub pass: ECC_SBE, ECC_DBE",
                     after_pass, await ecc_counts(e))
+    await check_model_counts(e, "SBE scrub pass and control reads")
     e.backdoor.forget()
 
     # uncorrectable errors: each counted once per pass, the last stage recorded
@@ -514,6 +610,7 @@ async def scrub_every_ram(dut):
     assert issued <= (index - start) % SCRUB_WRAP + 256, f"scrub ran {issued} slots past {start}"
     await check_counts(e, f"one DBE in each of the {len(locations)} RAMs, scrub under traffic",
                        0, len(locations))
+    await check_model_counts(e, "DBE scrub pass under traffic")
     loc = await e.lgs.read(regs.ECC_DBE_LOC)
     planted = {dbe_loc(s, table, idx if table not in (EXACT, ACTION) else
                        (exact_index(u, idx) if table == EXACT else action_index(u, idx)))
@@ -522,9 +619,7 @@ async def scrub_every_ram(dut):
                     loc in planted)
     e.checks.expect("DBE words after the scrub pass (left in place)", len(locations), len(e.backdoor.damaged()))
     e.checks.expect("irq_o after scrub DBE", 1, await irq_level(e))
-    for loc in list(e.backdoor.planted):
-        await e.backdoor.write(*loc, e.backdoor.original(loc))
-    e.backdoor.forget()
+    await restore_planted(e)
 
     traffic.running = False
     await e.finish()
@@ -558,14 +653,14 @@ async def scrub_during_inserts(dut):
         for slot in rng.sample(range(first, depth), 12):
             damaged.add((way, (start + slot) % depth))
     for way, slot in sorted(damaged):
-        await e.backdoor.plant_sbe((EXACT, 0, way, slot), bit=rng.randrange(169))
+        await plant(e, (EXACT, 0, way, slot), bit=rng.randrange(169))
     keys = keys_avoiding(e, maker, 3 * depth // 4, damaged)
 
     # action words: every copy of two words
     words = [(start + first + 5) % 256, (start + first + 100) % 256]
     for word in words:
         for copy in range(3):
-            await e.backdoor.plant_sbe((ACTION, 0, copy, word), bit=rng.randrange(2304))
+            await plant(e, (ACTION, 0, copy, word), bit=rng.randrange(2304))
     planted = len(e.backdoor.planted)
 
     done = {"inserts": 0, "statuses": {}}
@@ -594,6 +689,7 @@ async def scrub_during_inserts(dut):
     e.checks.expect("planted words left uncorrected after one pass at interval 1",
                     [], sorted(left))
     await check_counts(e, f"{planted} SBE planted, one scrub pass at interval 1 during inserts", planted, 0)
+    await check_model_counts(e, "scrub pass at interval 1 during inserts")
     await e.finish()
     e.checks.done()
 
@@ -607,10 +703,232 @@ async def scrub_action_copies(dut):
     word = (start + 40) % 256
     for stage in range(stages):
         for copy in range(3):
-            await e.backdoor.plant_sbe((ACTION, stage, copy, word), bit=11 + 300 * copy)
+            await plant(e, (ACTION, stage, copy, word), bit=11 + 300 * copy)
     await scrub_pass(e, start, 41, 8)
     await check_counts(e, f"SBE in the three copies of word {word} in every stage, one pass",
                        3 * stages, 0)
+    await check_model_counts(e, "scrub pass over three damaged action copies")
     e.checks.expect("action copies left uncorrected after the pass", [], sorted(e.backdoor.damaged()))
     await e.finish()
     e.checks.done()
+
+
+# exact entries on a cuckoo path
+
+
+def move_program(fw, stages):
+    """Exact lookups on the TCP key select; the error action queues to 9 with data 0x55."""
+    setups.cuckoo_program(fw, stages)
+    fw.action_word(0, setups.ACT_QUEUE9, S.action_word(
+        [S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src=9)]))
+    fw.stage_policy(0, default_action=setups.ACT_NOP, error_action=setups.ACT_QUEUE9,
+                    error_data=ERROR_DATA)
+
+
+# (home way, candidate slots in ways 0 to 3), placed in this order by inserts with 0 moves
+# into the empty candidate of the lowest way; every other slot of the four keys around
+# SEARCH_TARGET is occupied, so a search for it reads those occupants at level 2
+SEARCH_TARGET = (10, 11, 12, 13)
+SEARCH_LAYOUT = [
+    (0, (30, 200, 201, 202)), (0, (40, 200, 201, 202)), (0, (50, 200, 201, 202)),
+    (0, (10, 20, 21, 22)),
+    (1, (30, 20, 201, 202)), (1, (30, 41, 201, 202)), (1, (30, 51, 201, 202)),
+    (1, (30, 11, 31, 32)),
+    (2, (30, 20, 21, 202)), (2, (30, 20, 31, 202)), (2, (30, 20, 52, 202)),
+    (2, (40, 41, 12, 42)),
+    (3, (30, 20, 21, 22)), (3, (30, 20, 21, 32)), (3, (30, 20, 21, 42)),
+    (3, (50, 51, 52, 13)),
+]
+SEARCH_NEIGHBOURS = [3, 7, 11, 15]
+
+# the four keys around MOVE_TARGET have free other slots, so its insert moves one of them
+MOVE_TARGET = (110, 111, 112, 113)
+MOVE_LAYOUT = [
+    (0, (110, 150, 151, 152)),
+    (1, (110, 111, 153, 154)),
+    (2, (110, 111, 112, 155)),
+    (3, (110, 111, 112, 113)),
+]
+
+
+async def place_keys(e, rng, layout, first_data):
+    """Insert the keys of a layout; each must land in its home way with 0 moves."""
+    depth = e.params["EXACT_DEPTH"]
+    keys = []
+    for number, (home, slots) in enumerate(layout):
+        key = key_for_slots(slots, depth, rng=rng)
+        status, moves = await e.lgs.exact_insert(0, key, setups.ACT_EGRESS, first_data + number)
+        assert (status, moves) == (enc.ST_OK, 0), f"layout key {number}: {enc.STATUS_NAMES[status]}, {moves} moves"
+        assert e.backdoor.find_key(0, key) == (home, slots[home]), f"layout key {number} not in way {home}"
+        keys.append(key)
+    return keys
+
+
+def home_word(e, layout, number):
+    home, slots = layout[number]
+    return e.backdoor.read(EXACT, 0, home, slots[home])
+
+
+def expect_insert_status(e, key, status):
+    """The model answers an insert of `key` with `status` and leaves the table unchanged."""
+    table = e.model.stages[0].exact
+    insert = table.insert
+    wanted = int.from_bytes(bytes(key), "little")
+
+    def insert_with_status(k, action, data):
+        if k == wanted:
+            return status, {status}, 0
+        return insert(k, action, data)
+
+    table.insert = insert_with_status
+
+
+async def lookups(e, keys, port=0):
+    await send_and_drain(e, [setups.tcp_frame_for_key(key) for key in keys], port=port)
+
+
+@cocotb.test()
+async def exact_dbe_on_move_path(dut):
+    """Uncorrectable errors in exact entries that an insert would move, found before and after
+    the search reads them."""
+    e = await bring_up(dut, 49, [move_program])
+    rng = random.Random(49)
+    depth = e.params["EXACT_DEPTH"]
+    table = e.model.stages[0].exact
+
+    # an uncorrectable candidate of the new key ends the insert before any search
+    search_keys = await place_keys(e, rng, SEARCH_LAYOUT, 0x100)
+    target = key_for_slots(SEARCH_TARGET, depth, rng=rng)
+    home, slots = SEARCH_LAYOUT[SEARCH_NEIGHBOURS[2]]
+    candidate = (EXACT, 0, home, slots[home])
+    await clear_ecc(e)
+    await plant(e, candidate, dbe=True)
+    expect_insert_status(e, target, enc.ST_ECC_ERROR)
+    status = await answer_of(e, enc.exact_insert(0, target, setups.ACT_EGRESS, 0x200))
+    e.checks.expect("insert whose candidate holds a DBE", "StEccError", status)
+    e.checks.expect("insert whose candidate holds a DBE: key placed", None, e.backdoor.find_key(0, target))
+    await check_counts(e, "insert whose candidate holds a DBE", 0, 1)
+    await check_dbe_report(e, "insert whose candidate holds a DBE", 0, EXACT, exact_index(home, slots[home]))
+    await restore_planted(e)
+
+    # an uncorrectable entry read by the search at level 2 ends it, and nothing is written
+    await clear_ecc(e)
+    victims = [n for n in range(len(SEARCH_LAYOUT)) if n not in SEARCH_NEIGHBOURS]
+    planted = set()
+    for n in victims:
+        home, slots = SEARCH_LAYOUT[n]
+        await plant(e, (EXACT, 0, home, slots[home]), dbe=True)
+        e.errors.damage_exact(0, home, slots[home], int.from_bytes(search_keys[n], "little"))
+        planted.add(dbe_loc(0, EXACT, exact_index(home, slots[home])))
+    words = [home_word(e, SEARCH_LAYOUT, n) for n in range(len(SEARCH_LAYOUT))]
+    status = await answer_of(e, enc.exact_insert(0, target, setups.ACT_EGRESS, 0x201))
+    e.checks.expect("insert whose search reads DBE entries at level 2", "StEccError", status)
+    changed = [n for n, word in enumerate(words) if home_word(e, SEARCH_LAYOUT, n) != word]
+    e.checks.expect("insert ended by a DBE in the search: way words written", [], changed)
+    e.checks.expect("insert ended by a DBE in the search: key placed", None, e.backdoor.find_key(0, target))
+
+    # the three other slots of the chosen link are read, all damaged
+    await check_counts(e, "search reading the three damaged slots of one link", 0, 3)
+    e.checks.expect("search DBE: ECC_DBE_LOC names a damaged victim", True,
+                    await e.lgs.read(regs.ECC_DBE_LOC) in planted)
+
+    # damaged keys take the error action, clean neighbours still hit, the new key misses
+    await clear_ecc(e)
+    await lookups(e, search_keys + [target])
+    await check_model_counts(e, "lookups around the damaged victims")
+    queues = {n: e.model.packets[max(e.model.packets) - len(search_keys) + n].egress.tuser.queue
+              for n in range(len(search_keys))}
+    e.checks.expect("model: damaged victims take the error action", {n: 9 for n in victims},
+                    {n: queues[n] for n in victims})
+    await restore_planted(e)
+    for n in victims:
+        home, slots = SEARCH_LAYOUT[n]
+        e.errors.repair_exact(0, home, slots[home])
+    await lookups(e, search_keys)
+
+    # a DBE that strikes a moved entry's old slot after the search read it is overwritten
+    # by the next write of the path, so the key is never lost
+    move_keys = await place_keys(e, rng, MOVE_LAYOUT, 0x300)
+    target = key_for_slots(MOVE_TARGET, depth, rng=rng)
+    await clear_ecc(e)
+    watch = MoveWatch(e, move_keys, MOVE_LAYOUT, target)
+    watcher = cocotb.start_soon(watch.run())
+    status, moves = await e.lgs.exact_insert(0, target, setups.ACT_EGRESS, 0x310)
+    await e.harness.cycles(10)
+    watch.running = False
+    await watcher
+    dut._log.info("move path: %s", watch.report())
+    e.checks.expect("insert next to four keys with free slots: status, moves", ("StOk", 1),
+                    (enc.STATUS_NAMES[status], moves))
+    e.checks.expect("moved key written to a free slot while the insert ran", True, watch.struck is not None)
+    e.checks.expect("cycles with an installed key in no clean slot", [], watch.missing)
+    if watch.struck is not None:
+        way, slot, flipped = watch.struck
+        valid, stored, _, _ = decode_entry(e.backdoor.read(EXACT, 0, way, slot))
+        e.checks.expect("old slot of the moved key after the insert", (1, hex(int.from_bytes(target, "little"))),
+                        (valid, hex(stored)))
+        e.checks.expect("old slot of the moved key still holds the planted DBE", False,
+                        e.backdoor.read(EXACT, 0, way, slot) == flipped)
+    await check_counts(e, "DBE struck after the search, no lookup", 0, 0)
+    await lookups(e, move_keys + [target])
+    await check_counts(e, "DBE overwritten by the path, lookups of every key", 0, 0)
+    e.checks.expect("model: moved and new keys hit", [0x300, 0x301, 0x302, 0x303, 0x310],
+                    [table.lookup(int.from_bytes(k, "little"))[1] for k in move_keys + [target]])
+    await e.finish()
+    e.checks.done()
+
+
+class MoveWatch:
+    """Watches the way words of a move cluster each cycle and strikes the first moved key's old
+    slot with a DBE as soon as its new copy is written."""
+
+    def __init__(self, e, keys, layout, target):
+        self.e = e
+        self.array = {way: e.backdoor.array(EXACT, 0, way) for way in range(4)}
+        self.keys = [int.from_bytes(k, "little") for k in keys]
+        self.homes = [(home, slots[home]) for home, slots in layout]
+        self.slots = [list(enumerate(slots)) for _, slots in layout]
+        self.target = int.from_bytes(target, "little")
+        self.running = True
+        self.struck = None
+        self.flipped = set()
+        self.events = []
+        self.missing = []
+
+    def word(self, way, slot):
+        return int(self.array[way][slot].value)
+
+    def holds(self, way, slot, key):
+        if (way, slot) in self.flipped:
+            return False
+        valid, stored, _, _ = decode_entry(self.word(way, slot))
+        return valid and stored == key
+
+    async def run(self):
+        cycle = 0
+        while self.running:
+            await FallingEdge(self.e.dut.clk)
+            cycle += 1
+            for number, key in enumerate(self.keys):
+                places = [(way, slot) for way, slot in self.slots[number] if self.holds(way, slot, key)]
+                if not places:
+                    self.missing.append((cycle, number))
+                moved = [place for place in places if place != self.homes[number]]
+                if moved and self.struck is None:
+                    way, slot = self.homes[number]
+                    flipped = self.word(way, slot) ^ 3
+                    # deposit now, between the write of the new copy and the next write of the path
+                    self.array[way][slot].value = LogicArray.from_unsigned(flipped, len(self.array[way][slot].value))
+                    self.flipped.add((way, slot))
+                    self.struck = (way, slot, flipped)
+                    self.events.append((cycle, "key %d copied to way %d slot %d, old slot struck" %
+                                        (number, *moved[0])))
+            if self.struck is not None and len(self.events) == 1:
+                way, slot, flipped = self.struck
+                valid, stored, _, _ = decode_entry(self.word(way, slot))
+                if valid and stored == self.target:
+                    self.flipped.discard((way, slot))
+                    self.events.append((cycle, "new key written to the struck slot"))
+
+    def report(self):
+        return "; ".join(f"cycle {cycle}: {text}" for cycle, text in self.events) or "no move seen"

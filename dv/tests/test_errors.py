@@ -2,7 +2,8 @@ import pytest
 from common import run_top
 
 TESTS = ["exact_entry_errors", "action_word_errors", "stateful_word_errors", "counter_errors",
-         "meter_errors", "scrub_every_ram", "scrub_during_inserts", "scrub_action_copies"]
+         "meter_errors", "scrub_every_ram", "scrub_during_inserts", "scrub_action_copies",
+         "exact_dbe_on_move_path"]
 
 
 @pytest.mark.parametrize("testcase", TESTS)

@@ -391,7 +391,7 @@ class Stage:
         if op_code in (CTRL_REG_READ, CTRL_REG_WRITE):
             regs, bad = self.regs[array], self.dbe["salu%d" % array]
             index %= self.salu_depth
-            self.faults.read(self.number, "salu%d" % array, index, correct=op_code == CTRL_REG_WRITE)
+            self.faults.read(self.number, "salu%d" % array, index, correct=True)
             status = ST_ECC_ERROR if index in bad else ST_OK
             old = regs.get(index, 0) if status == ST_OK else 0
             if op_code == CTRL_REG_WRITE:
@@ -401,7 +401,7 @@ class Stage:
             return status, old
         if op_code == CTRL_CNT_READ:
             index %= COUNTERS
-            self.faults.read(self.number, ecc.COUNTER, index, correct=bool(clear))
+            self.faults.read(self.number, ecc.COUNTER, index, correct=True)
             bad = self.dbe["counter"]
             status = ST_ECC_ERROR if index in bad else ST_OK
             packets, nbytes = self.counters.get(index, (0, 0)) if status == ST_OK else (0, 0)
@@ -412,10 +412,12 @@ class Stage:
             return status, packets | nbytes << 64
         if op_code == CTRL_METER_CFG:
             index %= METERS
+            self.faults.read(self.number, ecc.METER, index, correct=True)
+            status = ST_ECC_ERROR if index in self.dbe["meter"] else ST_OK
             self.meters.setdefault(index, Meter()).configure(operand, time)
             self.dbe["meter"].discard(index)
             self.faults.repair(ecc.METER, index)
-            return ST_OK, 0
+            return status, 0
         if op_code == CTRL_METER_READ:
             index %= METERS
             self.faults.read(self.number, ecc.METER, index, correct=True)
@@ -429,13 +431,9 @@ class Stage:
         self.dbe[unit].add(index)
 
     def _exact_lookup_event(self, key):
-        """One event per lookup, for the first damaged candidate in way order, uncorrectable first."""
-        found = [(way, self.faults.kind.get((ecc.EXACT, ecc.exact_index(way, slot))))
-                 for way, slot in enumerate(self.exact.slots(key))]
-        found = [(way, kind) for way, kind in found if kind is not None]
-        if found:
-            way, _ = min(found, key=lambda item: (item[1] != ecc.DBE, item[0]))
-            self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, self.exact.slots(key)[way]))
+        """One event for every damaged candidate, in way order; nothing is rewritten."""
+        for way, slot in enumerate(self.exact.slots(key)):
+            self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, slot))
 
     def plant(self, unit, index, kind):
         """A planted bit error, counted on every read; index as in ECC_DBE_LOC."""

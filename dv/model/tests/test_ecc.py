@@ -3,6 +3,7 @@ from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
 from lgsmodel import Model, ecc
+from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
 from tests.cases import basic_graph as G
@@ -49,7 +50,7 @@ def test_every_event_of_a_slot_is_counted():
     assert m.counter(1, INDEX) == (0, 0)
 
 
-def test_exact_lookup_reports_one_candidate_until_scrubbed():
+def test_exact_lookup_reports_every_damaged_candidate_until_scrubbed():
     m = counting_model()
     # no key selection is configured, so every key byte is PHV byte 0, the ingress port
     key = bytes(16)
@@ -58,18 +59,21 @@ def test_exact_lookup_reports_one_candidate_until_scrubbed():
     m.stages[0].plant(ecc.EXACT, ecc.exact_index(3, slots[3]), ecc.SBE)
     for _ in range(3):
         m.packet(0, FRAME)
-    assert counts(m) == (3, 0)
-    assert [e.index >> 12 for e in m.ecc.events] == [2, 2, 2]
+    assert counts(m) == (6, 0)
+    assert [e.index >> 12 for e in m.ecc.events] == [2, 3] * 3
 
-    # an uncorrectable candidate is reported ahead of a corrected one in a lower way
+    # the location names the uncorrectable candidate of the highest way
+    m.stages[0].plant(ecc.EXACT, ecc.exact_index(1, slots[1]), ecc.DBE)
     m.stages[0].plant(ecc.EXACT, ecc.exact_index(3, slots[3]), ecc.DBE)
     m.packet(0, FRAME)
-    assert counts(m) == (3, 1) and m.ecc.events[-1].index >> 12 == 3
+    assert counts(m) == (7, 2)
+    assert m.ecc.dbe_loc == 1 << 31 | ecc.exact_index(3, slots[3])
 
+    before = counts(m)
     m.scrub_slot(slots[2])
-    m.scrub_slot(slots[3])
-    assert counts(m) == (4, 2)
-    assert list(m.stages[0].faults.kind) == [(ecc.EXACT, ecc.exact_index(3, slots[3]))]
+    assert counts(m)[0] == before[0] + 1
+    assert (ecc.EXACT, ecc.exact_index(2, slots[2])) not in m.stages[0].faults.kind
+    assert (ecc.EXACT, ecc.exact_index(3, slots[3])) in m.stages[0].faults.kind
 
 
 def test_damaged_action_word_runs_the_error_word():
@@ -99,15 +103,27 @@ def test_scrub_corrects_every_action_copy():
 def test_control_reads_report_and_writes_repair():
     m = counting_model()
     m.stages[0].plant(ecc.SALU1, 40, ecc.SBE)
+    m.stages[0].plant(ecc.COUNTER, 8, ecc.SBE)
     m.stages[0].plant(ecc.METER, 4, ecc.DBE)
+
+    # every read writes a corrected word back
     m.fw.reg_read(0, 1, 40)
     m.fw.reg_read(0, 1, 40)
+    assert counts(m) == (1, 0)
+    m.fw.counter_read(0, 8)
+    m.fw.counter_read(0, 8)
     assert counts(m) == (2, 0)
+    m.stages[0].plant(ecc.SALU1, 40, ecc.SBE)
     m.fw.reg_write(0, 1, 40, 5)
     m.fw.reg_read(0, 1, 40)
     assert counts(m) == (3, 0)
     m.fw.meter_read(0, 4)
     assert counts(m) == (3, 1)
-    m.fw.meter_cfg(0, 4, 1, 100, 2, 200)
-    m.fw.meter_read(0, 4)
-    assert counts(m) == (3, 1)
+
+    # the configuration reports the damaged word it replaces
+    assert m.fw.meter_cfg(0, 4, 1, 100, 2, 200).status == enc.ST_ECC_ERROR
+    assert counts(m) == (3, 2)
+    assert m.ecc.dbe_loc == 1 << 31 | 5 << 16 | 4
+    assert m.fw.meter_read(0, 4).status == enc.ST_OK
+    assert m.fw.meter_cfg(0, 4, 1, 100, 2, 200).status == enc.ST_OK
+    assert counts(m) == (3, 2)

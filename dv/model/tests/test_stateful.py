@@ -191,5 +191,5 @@ def test_double_bit_errors_until_repaired():
 
     st.inject_dbe("meter", 2)
     assert st.control(S.CTRL_METER_READ, 0, 2, 0, 0, 0) == (10, 0)
-    assert st.control(S.CTRL_METER_CFG, 0, 2, 0, 1 | 100 << 32 | 1 << 64 | 100 << 96, 0) == (0, 0)
+    assert st.control(S.CTRL_METER_CFG, 0, 2, 0, 1 | 100 << 32 | 1 << 64 | 100 << 96, 0) == (10, 0)
     assert st.control(S.CTRL_METER_READ, 0, 2, 0, 0, 0) == (0, 100 | 100 << 32)
