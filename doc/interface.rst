@@ -98,6 +98,36 @@ than 60 bytes, no room in the port buffer. A ``sop`` inside an open frame
 drops the open frame as ``RxDropNoEop`` whatever else was wrong with it, and
 the ``sop`` beat starts a new frame.
 
+Port buffer reads
+~~~~~~~~~~~~~~~~~
+
+Inside the block every ``lgs_port_in`` has two readers, the window fetch of the
+parser and the payload reader of the egress lane of the same port. The buffer
+is two banks of single-port SRAM interleaved by word, so bit 0 of a word
+address selects the bank. The ingress writes have priority, and the readers
+are told one cycle ahead which banks they may use.
+
+======================  ===  =====  =============================================
+Signal                  Dir  Width  Description
+======================  ===  =====  =============================================
+``fetch_req_i``         in   1      the reader wants the word at ``fetch_addr_i``
+``fetch_addr_i``        in   9      word address
+``fetch_allow_o``       out  2      banks the reader may use in this cycle
+``fetch_rvalid_o``      out  1      read data valid
+``fetch_rdata_o``       out  512    read data
+======================  ===  =====  =============================================
+
+The payload reader has the same signals with the prefix ``pay_``. A read is
+taken in a cycle in which the request is asserted and the bank of its address
+is set in the allow vector. Its data arrives with ``rvalid`` exactly two cycles
+later. A taken read is never refused or repeated, and a request that is not
+taken can be withdrawn or changed. The allow vectors come from registers.
+They never share a bank, and they never contain the bank that the ingress
+writes in that cycle. They are chosen on the assumption that a reader whose
+read was taken wants the next word and that any other reader wants the same
+word again. When both readers want one bank they take turns on it, and a bank
+that neither wants is offered to a reader that has none.
+
 Egress streams
 ~~~~~~~~~~~~~~
 

@@ -15,7 +15,7 @@ module lgs_deparse
 
     output logic [NumPorts-1:0]               pay_req_o,
     output logic [NumPorts-1:0][BufAddrW-1:0] pay_addr_o,
-    input  logic [NumPorts-1:0]               pay_gnt_i,
+    input  logic [NumPorts-1:0][BufBanks-1:0] pay_allow_i,
     input  logic [NumPorts-1:0]               pay_rvalid_i,
     input  logic [NumPorts-1:0][BufWordW-1:0] pay_rdata_i,
     output logic [NumPorts-1:0]               free_valid_o,
@@ -85,7 +85,7 @@ module lgs_deparse
         .row_i          (row),
         .pay_req_o      (pay_req_o[p]),
         .pay_addr_o     (pay_addr_o[p]),
-        .pay_gnt_i      (pay_gnt_i[p]),
+        .pay_allow_i    (pay_allow_i[p]),
         .pay_rvalid_i   (pay_rvalid_i[p]),
         .pay_rdata_i    (pay_rdata_i[p]),
         .free_valid_o   (free_valid_o[p]),

@@ -17,7 +17,7 @@ module lgs_deparse_lane
 
     output logic                pay_req_o,
     output logic [BufAddrW-1:0] pay_addr_o,
-    input  logic                pay_gnt_i,
+    input  logic [BufBanks-1:0] pay_allow_i,
     input  logic                pay_rvalid_i,
     input  logic [BufWordW-1:0] pay_rdata_i,
 
@@ -97,6 +97,7 @@ module lgs_deparse_lane
   logic                                       cur_first_skip_q;
   logic                                       cur_last_skip_q;
   logic                                       cur_free;
+  logic                                       pay_take;
   logic                                       push_low;
   logic                                       push_high;
   logic             [                    1:0] tag1_q;
@@ -110,13 +111,14 @@ module lgs_deparse_lane
   logic                                       info_pop;
   logic             [$clog2(InfoDepth+1)-1:0] info_count;
 
-  assign cur_free = !cur_valid_q || (cur_left_q == '0) || (cur_left_q == 1 && pay_gnt_i);
+  assign cur_free = !cur_valid_q || (cur_left_q == '0) || (cur_left_q == 1 && pay_take);
   assign next_take = next_valid_q && cur_free && !info_full;
   assign entry_read = (entry_count_q != '0) && (!next_valid_q || next_take);
 
   assign pay_req_o  = cur_valid_q && (cur_left_q != '0)
                       && (occupancy_q <= HalfCountW'(HalfDepth - 2));
   assign pay_addr_o = cur_addr_q;
+  assign pay_take = pay_req_o && pay_allow_i[cur_addr_q[0]];
   assign push_low = !(cur_first_q && cur_first_skip_q);
   assign push_high = !((cur_left_q == 1) && cur_last_skip_q);
 
@@ -146,10 +148,10 @@ module lgs_deparse_lane
       if (next_take) begin
         cur_valid_q <= 1'b1;
         cur_left_q  <= next_entry.word_count;
-      end else if (pay_gnt_i) begin
+      end else if (pay_take) begin
         cur_left_q <= cur_left_q - 1'b1;
       end
-      read1_q <= pay_gnt_i;
+      read1_q <= pay_take;
       read2_q <= read1_q;
     end
   end
@@ -160,7 +162,7 @@ module lgs_deparse_lane
       cur_first_q      <= 1'b1;
       cur_first_skip_q <= next_entry.first_skip;
       cur_last_skip_q  <= next_entry.last_skip;
-    end else if (pay_gnt_i) begin
+    end else if (pay_take) begin
       cur_addr_q  <= cur_addr_q + 1'b1;
       cur_first_q <= 1'b0;
     end
@@ -195,7 +197,7 @@ module lgs_deparse_lane
   logic [     HalfW-1:0]            high_half;
 
   assign push_count    = read2_q ? 2'(tag2_q[0]) + 2'(tag2_q[1]) : 2'd0;
-  assign reserve_count = pay_gnt_i ? 2'(push_low) + 2'(push_high) : 2'd0;
+  assign reserve_count = pay_take ? 2'(push_low) + 2'(push_high) : 2'd0;
   assign low_half      = half_q[half_rd_ptr_q];
   assign high_half     = half_q[half_rd_ptr_q+1'b1];
 
@@ -399,8 +401,7 @@ module lgs_deparse_lane
   `LGS_ASSERT(HalvesRange_A, occupancy_q <= HalfCountW'(HalfDepth), clk_i, !rst_ni)
   `LGS_ASSERT(HalvesReserved_A, half_count_q <= occupancy_q, clk_i, !rst_ni)
   `LGS_ASSERT(ReadReturn_A, pay_rvalid_i == read2_q, clk_i, !rst_ni)
-  `LGS_ASSERT(GntWithReq_A, pay_gnt_i |-> pay_req_o, clk_i, !rst_ni)
-  `LGS_ASSERT(ReqHeld_A, pay_req_o && !pay_gnt_i |=> pay_req_o && $stable(pay_addr_o), clk_i,
+  `LGS_ASSERT(ReqHeld_A, pay_req_o && !pay_take |=> pay_req_o && $stable(pay_addr_o), clk_i,
               !rst_ni)
   `LGS_ASSERT(TvalidHeld_A, tx_tvalid_o && !tx_tready_i |=> tx_tvalid_o, clk_i, !rst_ni)
   `LGS_ASSERT(PayloadStable_A, tx_tvalid_o && !tx_tready_i |=> $stable({tx_tdata_o, tx_tkeep_o,

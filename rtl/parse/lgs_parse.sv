@@ -16,7 +16,7 @@ module lgs_parse
     output logic            [NumPorts-1:0]               desc_pop_o,
     output logic            [NumPorts-1:0]               fetch_req_o,
     output logic            [NumPorts-1:0][BufAddrW-1:0] fetch_addr_o,
-    input  logic            [NumPorts-1:0]               fetch_gnt_i,
+    input  logic            [NumPorts-1:0][BufBanks-1:0] fetch_allow_i,
     input  logic            [NumPorts-1:0]               fetch_rvalid_i,
     input  logic            [NumPorts-1:0][BufWordW-1:0] fetch_rdata_i,
     input  logic            [NumPorts-1:0]               credit_return_i,
@@ -127,7 +127,7 @@ module lgs_parse
       .admit_ptr_i   (admit.ptr),
       .fetch_req_o   (fetch_req_o),
       .fetch_addr_o  (fetch_addr_o),
-      .fetch_gnt_i   (fetch_gnt_i),
+      .fetch_allow_i (fetch_allow_i),
       .fetch_rvalid_i(fetch_rvalid_i),
       .fetch_rdata_i (fetch_rdata_i),
       .win_wr_o      (win_wr)

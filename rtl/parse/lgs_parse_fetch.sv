@@ -13,7 +13,7 @@ module lgs_parse_fetch
     input  logic              [ BufAddrW-1:0]               admit_ptr_i,
     output logic              [ NumPorts-1:0]               fetch_req_o,
     output logic              [ NumPorts-1:0][BufAddrW-1:0] fetch_addr_o,
-    input  logic              [ NumPorts-1:0]               fetch_gnt_i,
+    input  logic              [ NumPorts-1:0][BufBanks-1:0] fetch_allow_i,
     input  logic              [ NumPorts-1:0]               fetch_rvalid_i,
     input  logic              [ NumPorts-1:0][BufWordW-1:0] fetch_rdata_i,
     output lgs_parse_win_wr_t [ NumPorts-1:0]               win_wr_o
@@ -45,11 +45,12 @@ module lgs_parse_fetch
   end
 
   // a request is raised only when no other port has one for the same engine, lower ports
-  // first, and held until granted, so an engine gets at most one window word per cycle
+  // first, and held until taken, so an engine gets at most one window word per cycle
   logic [NumPorts-1:0]              want;
   logic [NumPorts-1:0]              held_q;
   logic [NumPorts-1:0][EngineW-1:0] target;
   logic [NumPorts-1:0]              raise;
+  logic [NumPorts-1:0]              taken;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
@@ -66,7 +67,7 @@ module lgs_parse_fetch
     if (!rst_ni) begin
       held_q <= '0;
     end else begin
-      held_q <= fetch_req_o & ~fetch_gnt_i;
+      held_q <= fetch_req_o & ~taken;
     end
   end
 
@@ -80,7 +81,7 @@ module lgs_parse_fetch
     pending_t [FetchLatency-1:0] pending_q;
 
     assign push = admit_valid_i && (admit_port_i == PortW'(p));
-    assign pop  = fetch_req_o[p] && fetch_gnt_i[p] && (word_q == head.last);
+    assign pop  = taken[p] && (word_q == head.last);
 
     // the job count is not needed, the overflow assertion covers the bound
     /* verilator lint_off PINCONNECTEMPTY */
@@ -100,21 +101,22 @@ module lgs_parse_fetch
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // requests, held until granted
+    // requests, held until the buffer allows their bank
     assign want[p]         = !empty && !held_q[p];
     assign target[p]       = head.ctx[CtxW-1:LocalW];
     assign fetch_req_o[p]  = held_q[p] || raise[p];
     assign fetch_addr_o[p] = head.ptr + BufAddrW'(word_q);
+    assign taken[p]        = fetch_req_o[p] && fetch_allow_i[p][fetch_addr_o[p][0]];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         word_q    <= '0;
         pending_q <= '0;
       end else begin
-        if (fetch_req_o[p] && fetch_gnt_i[p]) begin
+        if (taken[p]) begin
           word_q <= pop ? '0 : word_q + 1'b1;
         end
-        pending_q[0].valid <= fetch_req_o[p] && fetch_gnt_i[p];
+        pending_q[0].valid <= taken[p];
         pending_q[0].ctx   <= head.ctx;
         pending_q[0].word  <= word_q;
         for (int s = 1; s < FetchLatency; s++) begin
@@ -133,8 +135,8 @@ module lgs_parse_fetch
     `LGS_ASSERT(ReadMatchesGrant_A, fetch_rvalid_i[p] == pending_q[FetchLatency-1].valid, clk_i,
                 !rst_ni)
     `LGS_ASSERT(RequestHeld_A,
-                fetch_req_o[p] && !fetch_gnt_i[p] |=> fetch_req_o[p] && $stable(fetch_addr_o[p]),
-                clk_i, !rst_ni)
+                fetch_req_o[p] && !taken[p] |=> fetch_req_o[p] && $stable(fetch_addr_o[p]), clk_i,
+                !rst_ni)
 
     for (genvar q = p + 1; q < NumPorts; q++) begin : g_pair
       `LGS_ASSERT_NEVER(OneRequestPerEngine_A,

@@ -21,7 +21,8 @@ package lgs_pkg;
   localparam int unsigned BufWordBytes = BufWordW / 8;
   localparam int unsigned BufWords = 512;
   localparam int unsigned BufAddrW = 9;
-  localparam int unsigned BufBankWords = BufWords / 2;
+  localparam int unsigned BufBanks = 2;
+  localparam int unsigned BufBankWords = BufWords / BufBanks;
 
   // parser window and budget
   localparam int unsigned WindowBytes = 256;

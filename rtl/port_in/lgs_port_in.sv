@@ -20,13 +20,13 @@ module lgs_port_in
 
     input  logic                fetch_req_i,
     input  logic [BufAddrW-1:0] fetch_addr_i,
-    output logic                fetch_gnt_o,
+    output logic [BufBanks-1:0] fetch_allow_o,
     output logic                fetch_rvalid_o,
     output logic [BufWordW-1:0] fetch_rdata_o,
 
     input  logic                pay_req_i,
     input  logic [BufAddrW-1:0] pay_addr_i,
-    output logic                pay_gnt_o,
+    output logic [BufBanks-1:0] pay_allow_o,
     output logic                pay_rvalid_o,
     output logic [BufWordW-1:0] pay_rdata_o,
 
@@ -43,7 +43,7 @@ module lgs_port_in
   `LGS_ASSERT_INIT(TwoBeatsPerWord_A, BeatsPerWord == 2)
 
   // input register
-  logic                              active_q;
+  logic                              ready_q;
   logic                              beat_valid_q;
   logic             [ AxisDataW-1:0] beat_data_q;
   logic             [ AxisKeepW-1:0] beat_keep_q;
@@ -114,14 +114,14 @@ module lgs_port_in
   lgs_rx_drop_evt_t                  evt_d;
   lgs_rx_drop_evt_t                  evt_q;
 
-  assign rx_tready_o = enable_i && active_q;
+  assign rx_tready_o = ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
+      ready_q      <= 1'b0;
       beat_valid_q <= 1'b0;
     end else begin
-      active_q     <= 1'b1;
+      ready_q      <= enable_i;
       beat_valid_q <= rx_tvalid_i && rx_tready_o;
     end
   end
@@ -278,17 +278,19 @@ module lgs_port_in
   lgs_port_in_buf u_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .wr_next_i     (write_word),
+      .wr_next_bank_i(start_q[0] ^ word_offset[0]),
       .wr_valid_i    (wr_valid_q),
       .wr_addr_i     (wr_addr_q),
       .wr_data_i     (wr_data_q),
       .fetch_req_i   (fetch_req_i),
       .fetch_addr_i  (fetch_addr_i),
-      .fetch_gnt_o   (fetch_gnt_o),
+      .fetch_allow_o (fetch_allow_o),
       .fetch_rvalid_o(fetch_rvalid_o),
       .fetch_rdata_o (fetch_rdata_o),
       .pay_req_i     (pay_req_i),
       .pay_addr_i    (pay_addr_i),
-      .pay_gnt_o     (pay_gnt_o),
+      .pay_allow_o   (pay_allow_o),
       .pay_rvalid_o  (pay_rvalid_o),
       .pay_rdata_o   (pay_rdata_o)
   );
@@ -354,7 +356,7 @@ module lgs_port_in
   `LGS_ASSERT(AvailRange_A, avail_q <= WordCountW'(BufWords), clk_i, !rst_ni)
   `LGS_ASSERT_INIT(RuntInTwoBeats_A, MinFrameBytes > AxisKeepW && MinFrameBytes <= 2 * AxisKeepW)
   `LGS_ASSERT_INIT(MtuWholeBeats_A, MtuBytes % AxisKeepW == 0)
-  `LGS_ASSERT(NoReadyInReset_A, !enable_i |-> !rx_tready_o, clk_i, !rst_ni)
+  `LGS_ASSERT(NoReadyDisabled_A, !$past(enable_i) |-> !rx_tready_o, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(RxValidKnown_A, rx_tvalid_i && rx_tready_o, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(DescValidKnown_A, desc_valid_o, clk_i, !rst_ni)
 

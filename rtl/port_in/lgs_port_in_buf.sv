@@ -6,36 +6,45 @@ module lgs_port_in_buf
     input logic clk_i,
     input logic rst_ni,
 
+    input logic                wr_next_i,
+    input logic                wr_next_bank_i,
     input logic                wr_valid_i,
     input logic [BufAddrW-1:0] wr_addr_i,
     input logic [BufWordW-1:0] wr_data_i,
 
     input  logic                fetch_req_i,
     input  logic [BufAddrW-1:0] fetch_addr_i,
-    output logic                fetch_gnt_o,
+    output logic [BufBanks-1:0] fetch_allow_o,
     output logic                fetch_rvalid_o,
     output logic [BufWordW-1:0] fetch_rdata_o,
 
     input  logic                pay_req_i,
     input  logic [BufAddrW-1:0] pay_addr_i,
-    output logic                pay_gnt_o,
+    output logic [BufBanks-1:0] pay_allow_o,
     output logic                pay_rvalid_o,
     output logic [BufWordW-1:0] pay_rdata_o
 );
 
-  localparam int unsigned NumBanks = 2;
   localparam int unsigned BankAddrW = BufAddrW - 1;
 
-  logic [NumBanks-1:0]                bank_write;
-  logic [NumBanks-1:0]                fetch_wants;
-  logic [NumBanks-1:0]                pay_wants;
-  logic [NumBanks-1:0]                fetch_wins;
-  logic [NumBanks-1:0]                pay_wins;
-  logic [NumBanks-1:0]                pay_first_q;
-  logic [NumBanks-1:0]                pay_first_d;
-  logic [NumBanks-1:0]                bank_req;
-  logic [NumBanks-1:0][BankAddrW-1:0] bank_addr;
-  logic [NumBanks-1:0][ BufWordW-1:0] bank_rdata;
+  logic [BufBanks-1:0]                fetch_allow_q;
+  logic [BufBanks-1:0]                pay_allow_q;
+  logic [BufBanks-1:0]                fetch_allow_d;
+  logic [BufBanks-1:0]                pay_allow_d;
+  logic [BufBanks-1:0]                pay_first_q;
+  logic [BufBanks-1:0]                pay_first_d;
+  logic [BufBanks-1:0]                write_next;
+  logic [BufBanks-1:0]                fetch_next;
+  logic [BufBanks-1:0]                pay_next;
+
+  logic                               fetch_take;
+  logic                               pay_take;
+  logic [BufBanks-1:0]                bank_write;
+  logic [BufBanks-1:0]                fetch_read;
+  logic [BufBanks-1:0]                pay_read;
+  logic [BufBanks-1:0]                bank_req;
+  logic [BufBanks-1:0][BankAddrW-1:0] bank_addr;
+  logic [BufBanks-1:0][ BufWordW-1:0] bank_rdata;
 
   logic                               fetch_read_q;
   logic                               fetch_bank_q;
@@ -46,32 +55,75 @@ module lgs_port_in_buf
   logic                               pay_rvalid_q;
   logic [BufWordW-1:0]                pay_rdata_q;
 
-  // bank arbitration: the write wins, two readers alternate on a conflict
+  // reads taken this cycle
+  assign fetch_take = fetch_req_i && fetch_allow_q[fetch_addr_i[0]];
+  assign pay_take   = pay_req_i && pay_allow_q[pay_addr_i[0]];
+
+  // Each reader is expected to want the next word after a taken read and the
+  // same word otherwise, so the banks of the next cycle are handed out on that
+  // guess. A wrong guess costs a cycle, never a read.
   always_comb begin
-    pay_first_d = pay_first_q;
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_write[b]  = wr_valid_i && (wr_addr_i[0] == b[0]);
-      fetch_wants[b] = fetch_req_i && (fetch_addr_i[0] == b[0]) && !bank_write[b];
-      pay_wants[b]   = pay_req_i && (pay_addr_i[0] == b[0]) && !bank_write[b];
-      fetch_wins[b]  = fetch_wants[b] && !(pay_wants[b] && pay_first_q[b]);
-      pay_wins[b]    = pay_wants[b] && !fetch_wins[b];
-      if (fetch_wants[b] && pay_wants[b]) begin
-        pay_first_d[b] = !pay_first_q[b];
+    pay_first_d   = pay_first_q;
+    fetch_allow_d = '0;
+    pay_allow_d   = '0;
+    for (int unsigned b = 0; b < BufBanks; b++) begin
+      write_next[b] = wr_next_i && (wr_next_bank_i == b[0]);
+      fetch_next[b] = fetch_req_i && ((fetch_addr_i[0] ^ fetch_take) == b[0]);
+      pay_next[b]   = pay_req_i && ((pay_addr_i[0] ^ pay_take) == b[0]);
+    end
+
+    // wanted banks, the two readers alternating on a conflict
+    for (int unsigned b = 0; b < BufBanks; b++) begin
+      if (!write_next[b]) begin
+        if (fetch_next[b] && pay_next[b]) begin
+          fetch_allow_d[b] = !pay_first_q[b];
+          pay_allow_d[b]   = pay_first_q[b];
+          pay_first_d[b]   = !pay_first_q[b];
+        end else begin
+          fetch_allow_d[b] = fetch_next[b];
+          pay_allow_d[b]   = pay_next[b];
+        end
+      end
+    end
+
+    // a bank nobody wants goes to a reader that has none
+    for (int unsigned b = 0; b < BufBanks; b++) begin
+      if (!write_next[b] && !fetch_allow_d[b] && !pay_allow_d[b]) begin
+        if (fetch_allow_d == '0) begin
+          fetch_allow_d[b] = 1'b1;
+        end else begin
+          pay_allow_d[b] = 1'b1;
+        end
       end
     end
   end
 
-  assign fetch_gnt_o = |fetch_wins;
-  assign pay_gnt_o   = |pay_wins;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_allow_q <= '0;
+      pay_allow_q   <= '0;
+      pay_first_q   <= '0;
+    end else begin
+      fetch_allow_q <= fetch_allow_d;
+      pay_allow_q   <= pay_allow_d;
+      pay_first_q   <= pay_first_d;
+    end
+  end
+
+  assign fetch_allow_o = fetch_allow_q;
+  assign pay_allow_o   = pay_allow_q;
 
   // banks
-  for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+  for (genvar b = 0; b < BufBanks; b++) begin : g_bank
     always_comb begin
-      bank_req[b]  = bank_write[b] || fetch_wins[b] || pay_wins[b];
-      bank_addr[b] = wr_addr_i[BufAddrW-1:1];
-      if (fetch_wins[b]) begin
+      bank_write[b] = wr_valid_i && (wr_addr_i[0] == b[0]);
+      fetch_read[b] = fetch_take && (fetch_addr_i[0] == b[0]);
+      pay_read[b]   = pay_take && (pay_addr_i[0] == b[0]);
+      bank_req[b]   = bank_write[b] || fetch_read[b] || pay_read[b];
+      bank_addr[b]  = wr_addr_i[BufAddrW-1:1];
+      if (fetch_read[b]) begin
         bank_addr[b] = fetch_addr_i[BufAddrW-1:1];
-      end else if (pay_wins[b]) begin
+      end else if (pay_read[b]) begin
         bank_addr[b] = pay_addr_i[BufAddrW-1:1];
       end
     end
@@ -89,19 +141,17 @@ module lgs_port_in_buf
     );
   end
 
-  // read return, two cycles after the grant
+  // read return, two cycles after the read is taken
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pay_first_q    <= '0;
       fetch_read_q   <= 1'b0;
       fetch_rvalid_q <= 1'b0;
       pay_read_q     <= 1'b0;
       pay_rvalid_q   <= 1'b0;
     end else begin
-      pay_first_q    <= pay_first_d;
-      fetch_read_q   <= fetch_gnt_o;
+      fetch_read_q   <= fetch_take;
       fetch_rvalid_q <= fetch_read_q;
-      pay_read_q     <= pay_gnt_o;
+      pay_read_q     <= pay_take;
       pay_rvalid_q   <= pay_read_q;
     end
   end
@@ -122,15 +172,20 @@ module lgs_port_in_buf
   assign pay_rvalid_o   = pay_rvalid_q;
   assign pay_rdata_o    = pay_rdata_q;
 
-  `LGS_ASSERT(FetchGntReq_A, fetch_gnt_o |-> fetch_req_i, clk_i, !rst_ni)
-  `LGS_ASSERT(PayGntReq_A, pay_gnt_o |-> pay_req_i, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FetchGntWritten_A,
-                    fetch_gnt_o && wr_valid_i && (fetch_addr_i[0] == wr_addr_i[0]), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(PayGntWritten_A, pay_gnt_o && wr_valid_i && (pay_addr_i[0] == wr_addr_i[0]),
-                    clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(SameBankGnt_A, fetch_gnt_o && pay_gnt_o && (fetch_addr_i[0] == pay_addr_i[0]),
-                    clk_i, !rst_ni)
-  `LGS_ASSERT(FetchRvalid_A, fetch_gnt_o |-> ##2 fetch_rvalid_o, clk_i, !rst_ni)
-  `LGS_ASSERT(PayRvalid_A, pay_gnt_o |-> ##2 pay_rvalid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_INIT(TwoBanks_A, BufBanks == 2 && BufBankWords * BufBanks == BufWords)
+  `LGS_ASSERT(WriteAnnounced_A, wr_valid_i == $past(wr_next_i), clk_i, !rst_ni)
+  `LGS_ASSERT(WriteBankAnnounced_A, wr_valid_i |-> wr_addr_i[0] == $past(wr_next_bank_i), clk_i,
+              !rst_ni)
+  `LGS_ASSERT_NEVER(AllowShared_A, (fetch_allow_q & pay_allow_q) != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(AllowWritten_A, ((fetch_allow_q | pay_allow_q) & bank_write) != '0, clk_i,
+                    !rst_ni)
+  `LGS_ASSERT_NEVER(
+      BankOverbooked_A,
+      (bank_write & fetch_read) != '0 || (bank_write & pay_read) != '0 || (fetch_read & pay_read) != '0,
+      clk_i, !rst_ni)
+  `LGS_ASSERT(FetchRvalid_A, fetch_take |-> ##2 fetch_rvalid_o, clk_i, !rst_ni)
+  `LGS_ASSERT(PayRvalid_A, pay_take |-> ##2 pay_rvalid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(FetchTakeKnown_A, fetch_take, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(PayTakeKnown_A, pay_take, clk_i, !rst_ni)
 
 endmodule

@@ -92,12 +92,12 @@ module lgs_top
   logic [NumPorts-1:0]                          desc_pop;
   logic [NumPorts-1:0]                          fetch_req;
   logic [NumPorts-1:0][BufAddrW-1:0]            fetch_addr;
-  logic [NumPorts-1:0]                          fetch_gnt;
+  logic [NumPorts-1:0][BufBanks-1:0]            fetch_allow;
   logic [NumPorts-1:0]                          fetch_rvalid;
   logic [NumPorts-1:0][BufWordW-1:0]            fetch_rdata;
   logic [NumPorts-1:0]                          pay_req;
   logic [NumPorts-1:0][BufAddrW-1:0]            pay_addr;
-  logic [NumPorts-1:0]                          pay_gnt;
+  logic [NumPorts-1:0][BufBanks-1:0]            pay_allow;
   logic [NumPorts-1:0]                          pay_rvalid;
   logic [NumPorts-1:0][BufWordW-1:0]            pay_rdata;
   logic [NumPorts-1:0]                          free_valid;
@@ -109,11 +109,13 @@ module lgs_top
   lgs_slot_t [NUM_STAGES:0] stage_slot;
 
   // ingress ports
+  // A port registers the sweep end on its own, so its tready rises together with the
+  // control ready.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     lgs_port_in u_port_in (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
-      .enable_i      (ready),
+      .enable_i      (&stage_init_done),
       .rx_tdata_i    (rx_tdata_i[p]),
       .rx_tkeep_i    (rx_tkeep_i[p]),
       .rx_tlast_i    (rx_tlast_i[p]),
@@ -125,12 +127,12 @@ module lgs_top
       .desc_pop_i    (desc_pop[p]),
       .fetch_req_i   (fetch_req[p]),
       .fetch_addr_i  (fetch_addr[p]),
-      .fetch_gnt_o   (fetch_gnt[p]),
+      .fetch_allow_o (fetch_allow[p]),
       .fetch_rvalid_o(fetch_rvalid[p]),
       .fetch_rdata_o (fetch_rdata[p]),
       .pay_req_i     (pay_req[p]),
       .pay_addr_i    (pay_addr[p]),
-      .pay_gnt_o     (pay_gnt[p]),
+      .pay_allow_o   (pay_allow[p]),
       .pay_rvalid_o  (pay_rvalid[p]),
       .pay_rdata_o   (pay_rdata[p]),
       .free_valid_i  (free_valid[p]),
@@ -151,7 +153,7 @@ module lgs_top
     .desc_pop_o     (desc_pop),
     .fetch_req_o    (fetch_req),
     .fetch_addr_o   (fetch_addr),
-    .fetch_gnt_i    (fetch_gnt),
+    .fetch_allow_i  (fetch_allow),
     .fetch_rvalid_i (fetch_rvalid),
     .fetch_rdata_i  (fetch_rdata),
     .credit_return_i(credit_return),
@@ -206,7 +208,7 @@ module lgs_top
     .commit_busy_o  (deparse_commit_busy),
     .pay_req_o      (pay_req),
     .pay_addr_o     (pay_addr),
-    .pay_gnt_i      (pay_gnt),
+    .pay_allow_i    (pay_allow),
     .pay_rvalid_i   (pay_rvalid),
     .pay_rdata_i    (pay_rdata),
     .free_valid_o   (free_valid),

@@ -189,7 +189,7 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_gnt_i, dut.pay_rvalid_i,
+        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_allow_i, dut.pay_rvalid_i,
                     dut.pay_rdata_i, dut.tx_tready_i):
             sig.value = 0
         dut.rst_ni.value = 0
@@ -322,7 +322,7 @@ class Bench:
                 if got != (status, data):
                     self.errors.append(f"control response {got}, expected {(status, data)}")
 
-        gnt = 0
+        allow = 0
         rvalid = 0
         rdata = 0
         ready = 0
@@ -333,11 +333,13 @@ class Bench:
             if due:
                 rvalid |= 1 << lane
                 rdata |= due[0][1] << (512 * lane)
-            if (pay_req >> lane) & 1 and rng.random() >= self.refuse:
-                addr = field(pay_addr, BUF_ADDR_W * lane, BUF_ADDR_W)
+            # each bank is allowed on its own, and a request into an allowed bank is taken
+            banks = sum(1 << b for b in range(2) if rng.random() >= self.refuse)
+            allow |= banks << (2 * lane)
+            addr = field(pay_addr, BUF_ADDR_W * lane, BUF_ADDR_W)
+            if (pay_req >> lane) & 1 and (banks >> (addr & 1)) & 1:
                 if not self.readable(lane, addr):
                     self.errors.append(f"lane {lane} reads word {addr} outside its frames")
-                gnt |= 1 << lane
                 word = int.from_bytes(self.mem[lane][addr * WORD_BYTES:(addr + 1) * WORD_BYTES],
                                       "little")
                 self.returns[lane].append((self.cycle + 2, word))
@@ -373,7 +375,7 @@ class Bench:
             if evt >> 4:
                 self.drop_event(lane, field(evt, 2, 2), field(evt, 0, 2))
 
-        dut.pay_gnt_i.value = gnt
+        dut.pay_allow_i.value = allow
         dut.pay_rvalid_i.value = rvalid
         dut.pay_rdata_i.value = rdata
         dut.tx_tready_i.value = ready
@@ -460,7 +462,7 @@ class Bench:
         dut = self.dut
         await FallingEdge(dut.clk_i)
         dut.rst_ni.value = 0
-        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_gnt_i, dut.pay_rvalid_i,
+        for sig in (dut.slot_i, dut.cfg_i, dut.commit_i, dut.pay_allow_i, dut.pay_rvalid_i,
                     dut.tx_tready_i):
             sig.value = 0
         for _ in range(cycles):

@@ -116,7 +116,7 @@ class ParseEnv:
         dut.enable_i.value = 0
         dut.desc_i.value = 0
         dut.desc_valid_i.value = 0
-        dut.fetch_gnt_i.value = 0
+        dut.fetch_allow_i.value = 0
         dut.fetch_rvalid_i.value = 0
         dut.fetch_rdata_i.value = 0
         dut.credit_return_i.value = 0
@@ -336,10 +336,10 @@ class ParseEnv:
         dut.desc_valid_i.value = valid
         dut.enable_i.value = self.enable
 
-        # fetch grants and read data
+        # allowed banks and read data; a request is taken when its bank is allowed
         req = int(dut.fetch_req_o.value)
         addrs = int(dut.fetch_addr_o.value)
-        gnt = 0
+        allow = 0
         rvalid = 0
         rdata = 0
         for p in range(NUM_PORTS):
@@ -349,11 +349,13 @@ class ParseEnv:
                 word = self.mem[p].get(done, bytes(rng.getrandbits(8) for _ in range(64)))
                 rdata |= int.from_bytes(word, "little") << (512 * p)
             granted = None
-            if (req >> p) & 1 and rng.random() < self.gnt_prob:
-                gnt |= 1 << p
-                granted = (addrs >> (9 * p)) & (BUF_WORDS - 1)
+            banks = sum(1 << b for b in range(2) if rng.random() < self.gnt_prob)
+            allow |= banks << (2 * p)
+            addr = (addrs >> (9 * p)) & (BUF_WORDS - 1)
+            if (req >> p) & 1 and (banks >> (addr & 1)) & 1:
+                granted = addr
             self.fetch_pipe[p].append(granted)
-        dut.fetch_gnt_i.value = gnt
+        dut.fetch_allow_i.value = allow
         dut.fetch_rvalid_i.value = rvalid
         dut.fetch_rdata_i.value = rdata
 

@@ -14,6 +14,8 @@ FULL_KEEP = (1 << BEAT_BYTES) - 1
 RUNT, OVERSIZE, FCS, KEEP, KEEP_LAST, NO_SOP, NO_EOP, BUF_FULL = range(8)
 REASON_NAMES = ["runt", "oversize", "fcs", "keep", "keep_last", "no_sop", "no_eop", "buf_full"]
 PERIOD_NS = 2
+WINDOW_WORDS = 4
+MAX_FRAMES = 8
 
 
 class Beat:
@@ -114,6 +116,12 @@ class Bench:
         self.read_errors = []
         self.free_queue = []
         self.unfreed = []
+        # split: the readers share the words of a frame, shared: both read every word in orders
+        # that keep them in one bank, window: the parser window and then the whole frame
+        self.mode = "split"
+        self.read_prob = 0.7
+        self.taken = {"fetch": 0, "pay": 0}
+        self.same_bank = 0
 
     async def start(self):
         dut = self.dut
@@ -189,14 +197,24 @@ class Bench:
         await RisingEdge(dut.clk_i)
         dut.rx_tvalid_i.value = 0
 
+    def read_order(self, port, words):
+        if self.mode == "split":
+            return [w for w in range(words) if (w % 2 == 0) == (port == "fetch")]
+        if port == "pay":
+            return [(w + 2) % words for w in range(words)] if self.mode == "shared" \
+                else list(range(words))
+        return list(range(words if self.mode == "shared" else min(words, WINDOW_WORDS)))
+
     async def reader(self):
-        """Pops descriptors, reads every word through both ports and frees in order."""
+        """Pops descriptors, reads the words of each frame through the two ports, frees in order.
+
+        Each port works through the popped frames on its own. A request is taken in a cycle that
+        allows its bank, and its data returns two cycles later.
+        """
         dut = self.dut
         rng = self.rng
-        current = None
-        pending = []
+        frames = []
         inflight = {"fetch": [], "pay": []}
-        returned = {}
         pop_next = False
         cycle = 0
         while True:
@@ -208,13 +226,12 @@ class Bench:
                 dut.free_blocks_i.value = self.free_queue.pop(0)
             requests = {}
             for port in ("fetch", "pay"):
-                want = [w for w in pending if (w % 2 == 0) == (port == "fetch")]
-                if want and rng.random() < 0.7:
-                    word = want[0]
-                    addr = (current[1] + word) % BUF_WORDS
-                    requests[port] = word
+                frame = next((f for f in frames if f["pending"][port]), None)
+                if frame is not None and rng.random() < self.read_prob:
+                    word = frame["pending"][port][0]
+                    requests[port] = (frame, word, (frame["ptr"] + word) % BUF_WORDS)
                     getattr(dut, f"{port}_req_i").value = 1
-                    getattr(dut, f"{port}_addr_i").value = addr
+                    getattr(dut, f"{port}_addr_i").value = requests[port][2]
                 else:
                     getattr(dut, f"{port}_req_i").value = 0
                     getattr(dut, f"{port}_addr_i").value = rng.randrange(BUF_WORDS)
@@ -222,37 +239,62 @@ class Bench:
             await ReadOnly()
             if popped:
                 desc = int(dut.desc_o.value)
-                current = (desc >> 9, desc & 0x1FF)
-                pending = list(range(-(-current[0] // WORD_BYTES)))
-                returned = {}
+                length, ptr = desc >> 9, desc & 0x1FF
+                words = -(-length // WORD_BYTES)
+                frames.append({
+                    "len": length, "ptr": ptr, "words": words,
+                    "pending": {port: self.read_order(port, words) for port in ("fetch", "pay")},
+                    "returned": {"fetch": {}, "pay": {}},
+                })
                 self.frames.append(None)
+            allow = {port: int(getattr(dut, f"{port}_allow_o").value) for port in ("fetch", "pay")}
+            if allow["fetch"] & allow["pay"]:
+                self.read_errors.append(f"bank allowed to both readers at cycle {cycle}")
+            taken = [port for port, (_, _, addr) in requests.items()
+                     if (allow[port] >> (addr % 2)) & 1]
+            if len(taken) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
+                self.read_errors.append(f"both reads taken from one bank at cycle {cycle}")
+            if len(requests) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
+                written = int(dut.u_dut.u_buf.bank_write.value)
+                if (written >> (requests["fetch"][2] % 2)) & 1:
+                    self.same_bank += 1
             for port in ("fetch", "pay"):
-                gnt = int(getattr(dut, f"{port}_gnt_o").value)
-                if gnt and port not in requests:
-                    self.read_errors.append(f"{port} grant without request")
                 rvalid = int(getattr(dut, f"{port}_rvalid_o").value)
                 expected = [t for t in inflight[port] if t[0] == cycle]
                 if rvalid != len(expected):
                     self.read_errors.append(f"{port} rvalid {rvalid} at cycle {cycle}")
                 if rvalid and expected:
-                    returned[expected[0][1]] = int(getattr(dut, f"{port}_rdata_o").value)
+                    _, frame, word = expected[0]
+                    if word in frame["returned"][port]:
+                        self.read_errors.append(f"{port} word {word} returned twice")
+                    frame["returned"][port][word] = int(getattr(dut, f"{port}_rdata_o").value)
                 inflight[port] = [t for t in inflight[port] if t[0] > cycle]
-                if gnt and port in requests:
-                    inflight[port].append((cycle + 2, requests[port]))
-                    pending.remove(requests[port])
-            pop_next = False
-            words = -(-current[0] // WORD_BYTES) if current is not None else 0
-            if current is not None and not pending and len(returned) == words:
-                data = b"".join(returned[i].to_bytes(WORD_BYTES, "little")
-                                for i in range(len(returned)))
-                self.frames[-1] = data[:current[0]]
+                if port in taken:
+                    frame, word, _ = requests[port]
+                    self.taken[port] += 1
+                    inflight[port].append((cycle + 2, frame, word))
+                    frame["pending"][port].remove(word)
+
+            # frames complete and are freed in order
+            while frames:
+                frame = frames[0]
+                returned = frame["returned"]
+                wanted = {port: len(self.read_order(port, frame["words"])) for port in returned}
+                if any(len(returned[port]) != wanted[port] for port in returned):
+                    break
+                if any(returned["pay"].get(w, v) != v for w, v in returned["fetch"].items()):
+                    self.read_errors.append("the two readers disagree on a frame")
+                merged = {**returned["fetch"], **returned["pay"]}
+                data = b"".join(merged[i].to_bytes(WORD_BYTES, "little")
+                                for i in range(frame["words"]))
+                self.frames[len(self.frames) - len(frames)] = data[:frame["len"]]
                 if self.free_enable:
-                    self.free_queue.append(len(returned))
+                    self.free_queue.append(frame["words"])
                 else:
-                    self.unfreed.append(len(returned))
-                current = None
-            if current is None and self.reading and int(dut.desc_valid_o.value):
-                pop_next = True
+                    self.unfreed.append(frame["words"])
+                frames.pop(0)
+            pop_next = self.reading and int(dut.desc_valid_o.value) and not popped \
+                and len(frames) < MAX_FRAMES
 
     async def settle(self, cycles=400):
         await ClockCycles(self.dut.clk_i, cycles)
@@ -512,3 +554,44 @@ async def eop_to_descriptor(dut):
         assert max(figures) <= 4, figures
 
     await with_timeout(body(), 5000 * PERIOD_NS, "ns")
+
+
+async def run_readers(dut, seed, mode, gap, count, read_prob=1.0):
+    bench = Bench(dut, seed)
+    bench.mode = mode
+    bench.read_prob = read_prob
+
+    async def body():
+        await bench.start()
+        rng = bench.rng
+        beats = []
+        words = 0
+        for _ in range(count):
+            length = rng.choice([60, 64, 65, 128, 129, 192, rng.randrange(60, 1600)])
+            words += -(-length // WORD_BYTES)
+            beats += frame_beats(rand_payload(rng, length), rng)
+        await bench.drive(beats, gap)
+        await bench.settle()
+        model = Model()
+        model.run(beats)
+        bench.check(model)
+        return words
+
+    words = await with_timeout(body(), 100000 * PERIOD_NS, "ns")
+    return bench, words
+
+
+@cocotb.test()
+async def both_readers_one_bank(dut):
+    """Both readers and the writer meet on one bank: every read is taken once and returns once."""
+    bench, words = await run_readers(dut, 20, "shared", 0.25, 600, read_prob=0.8)
+    dut._log.info("cycles with both reads and the write on one bank: %d", bench.same_bank)
+    assert bench.same_bank > 50, f"only {bench.same_bank} cycles met on one bank"
+    assert bench.taken == {"fetch": words, "pay": words}, (bench.taken, words)
+
+
+@cocotb.test()
+async def readers_at_line_rate(dut):
+    """Back-to-back ingress with window and payload reads of every frame: no frame is dropped."""
+    bench, words = await run_readers(dut, 21, "window", 0.0, 300)
+    assert bench.taken["pay"] == words, (bench.taken, words)
