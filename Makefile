@@ -9,10 +9,10 @@ YOSYS     ?= yosys
 TOP_FILES = $(shell $(PYTHON) dv/sim.py lgs_top.f)
 INCLUDES  = -Irtl/include
 
-# shipped builds: default, and the ends of every parameter range
+# shipped builds: the ends of every parameter range, and the default
 BUILDS = \
-  "NUM_STAGES=8 EXACT_DEPTH=1024 TCAM_ENTRIES=128 SALU_DEPTH=4096" \
   "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256" \
+  "NUM_STAGES=8 EXACT_DEPTH=1024 TCAM_ENTRIES=128 SALU_DEPTH=4096" \
   "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
 
 .PHONY: all lint test targets elab mutants synth clean
@@ -21,23 +21,35 @@ all: lint test elab
 
 lint:
 	@set -e; for b in $(BUILDS); do \
-	  params=$$(for p in $$b; do printf -- '-G%s ' $$p; done); \
-	  echo "verilator -Wall lgs_top $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(INCLUDES) rtl/lint/lgs.vlt $(TOP_FILES) --top-module lgs_top $$params; \
 	  sparams=$$(for p in $$b; do printf -- '-G %s ' $$p; done); \
 	  echo "slang lgs_top $$b"; \
 	  $(SLANG) -q --error-limit 20 $(INCLUDES) --top lgs_top $$sparams $(TOP_FILES); \
 	done
+	@set -e; for b in $(BUILDS); do \
+	  params=$$(for p in $$b; do printf -- '-G%s ' $$p; done); \
+	  echo "verilator -Wall lgs_top $$b"; \
+	  $(VERILATOR) --lint-only -Wall $(INCLUDES) rtl/lint/lgs.vlt $(TOP_FILES) --top-module lgs_top $$params; \
+	done
 
 JOBS ?= 4
+PYTEST = $(PYTHON) -m pytest -q -p no:cacheprovider
 
+# top-level models of the per-landing tests
+TOP_BUILDS = top_s1 top_s2 top_small
+
+# The top-level models build side by side while the unit tests run, and their
+# tests start once all of them are built, so no test process waits on a build.
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) -m "not long" dv
+	@( $(PYTHON) dv/tests/common.py $(TOP_BUILDS); \
+	   $(PYTEST) -n $(JOBS) -m "not long" dv/tests ) & top=$$!; \
+	$(PYTEST) -n $(JOBS) -m "not long" --ignore=dv/tests dv; units=$$?; \
+	wait $$top; tops=$$?; \
+	[ $$units -eq 0 ] && [ $$tops -eq 0 ]
 
 # eight-stage top-level runs and the target measurements, outside the
 # per-landing checks because of their simulation time
 targets:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n $(JOBS) -m long dv/tests
+	$(PYTEST) -n $(JOBS) -m long dv/tests
 
 # every unit once, at the smallest sizes; the default build takes Yosys about
 # half an hour and 10 GB, so it runs outside the per-landing checks
@@ -52,6 +64,7 @@ elab:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+	$(PYTHON) dv/mutants/prove.py
 
 synth:
 	$(MAKE) -C syn all

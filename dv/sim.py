@@ -22,11 +22,23 @@ SIM_ARGS = [
     "unique",
     "--x-initial",
     "unique",
-    "-CFLAGS",
-    "-O1",
     "--output-split",
     "20000",
 ]
+
+# The settle and constructor code (the Slow files) runs once at start-up and is
+# left unoptimized, as Verilator's own makefile does; in a top-level build it is
+# nearly half of the C++.
+MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+
+
+class _Verilator(Verilator):
+    """cocotb's Verilator runner, with the optimization levels given to make."""
+
+    def _build_command(self):
+        cmds = super()._build_command()
+        cmds[-1] = [*cmds[-1], *MAKE_VARS]
+        return cmds
 
 
 def read_filelist(name):
@@ -43,29 +55,40 @@ def read_filelist(name):
     return out
 
 
-def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
-        extra_sources=(), seed=1, testcase=None, plusargs=(), private=False):
-    """Build once per build_name, run test_module, fail on any failed test.
+def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), private=False):
+    """Build the simulator of build_name unless the same sources are already built there.
 
     With private set, only the signals that a control file in extra_sources makes public are
-    visible to the testbench (besides arrays marked public in the RTL), which makes a large
-    build run several times faster.
+    visible to the testbench (besides arrays marked public in the RTL and the decoder signals
+    of dv/sim.vlt), which makes a large build run several times faster.
     """
     # compile jobs at a time; the C++ is split into more, smaller files than that to keep
     # the memory of each compile low
-    runner_module.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("LGS_BUILD_JOBS", "4"))
+    jobs = int(os.environ.get("LGS_BUILD_JOBS", "4"))
+    runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
     build_args = SIM_ARGS + (["--no-public-flat-rw"] if private else [])
-    sources = []
+    sources = [ROOT / "dv" / "sim.vlt"]
     for f in filelists:
         sources += read_filelist(f)
     sources += [Path(s) for s in extra_sources]
     sources = list(dict.fromkeys(sources))
+
+    # a mutant run skips the builds that cannot reach the mutated file
+    mutated = os.environ.get("LGS_MUTATED")
+    if mutated:
+        compiled = {Path(s).resolve() for s in sources + sorted((RTL / "include").glob("*"))}
+        if (RTL.parent / mutated).resolve() not in compiled:
+            import pytest
+
+            pytest.skip(f"{build_name} does not compile {mutated}")
+
     build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
-    runner = Verilator()
+    runner = _Verilator()
 
     # one build per source state; parallel test processes share it
-    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), build_args)).encode())
+    digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), build_args,
+                                  MAKE_VARS)).encode())
     for source in sources + sorted((RTL / "include").glob("*")):
         digest.update(Path(source).read_bytes())
     stamp = build_dir / "build.stamp"
@@ -78,12 +101,20 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                 includes=[RTL / "include"],
                 hdl_toplevel=toplevel,
                 parameters=parameters or {},
-                build_args=build_args + ["-j", "4", "--output-groups", "16"],
+                build_args=build_args + ["-j", str(jobs), "--output-groups", "16"],
                 build_dir=build_dir,
                 timescale=("1ns", "1ps"),
             )
             stamp.write_text(digest.hexdigest())
         fcntl.flock(lock, fcntl.LOCK_UN)
+    return runner, build_dir
+
+
+def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
+        extra_sources=(), seed=1, testcase=None, plusargs=(), private=False):
+    """Build once per build_name, run test_module, fail on any failed test."""
+    runner, build_dir = build(toplevel, filelists, build_name, parameters=parameters,
+                              extra_sources=extra_sources, private=private)
     results = build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"
     # the runner exits when a test fails; the results file then says which
     try:

@@ -2,7 +2,8 @@
 
 A mutant is killed when its test fails with a built simulator (a cycle
 watchdog or an assertion counts). A build error or a wall-clock time-out
-is not a kill. Any survivor that is not waived fails the run.
+is not a kill. Any survivor that is neither waived nor listed in proved.txt fails the run;
+prove.py runs the proofs of the listed ones.
 """
 
 import csv
@@ -10,6 +11,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -17,6 +19,10 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "mutants"
 TIMEOUT = int(os.environ.get("LGS_MUTANT_TIMEOUT", "1500"))
+
+# units whose test builds take longest start first, so that no long mutant is
+# left running alone at the end
+FIRST = ["stage", "parse", "deparse", "ctrl", "exact", "stateful"]
 
 
 def listed(name):
@@ -33,6 +39,12 @@ def listed(name):
 
 
 def run_one(row):
+    start = time.monotonic()
+    outcome = mutate_and_test(row)
+    return row["id"], (outcome, time.monotonic() - start)
+
+
+def mutate_and_test(row):
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
@@ -45,52 +57,56 @@ def run_one(row):
         # the line may have moved; it must still be there exactly once
         found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(found) != 1:
-            return row["id"], "line gone"
+            return "line gone"
         index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
-    env = dict(os.environ, LGS_BUILD=str(tree / "build"))
+    env = dict(os.environ, LGS_BUILD=str(tree / "build"), LGS_MUTATED=row["file"])
     try:
         proc = subprocess.run(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *row["test"].split()],
             cwd=tree, env=env, capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
-        return row["id"], "timeout"
+        return "timeout"
     log = proc.stdout + proc.stderr
     (tree / "pytest.log").write_text(log)
     if proc.returncode == 0:
-        return row["id"], "survived"
+        return "survived"
     built = [p for p in (tree / "build").glob("*/*")
              if p.is_file() and not p.suffix and os.access(p, os.X_OK)]
     if not built:
-        return row["id"], "build error"
-    return row["id"], "killed"
+        return "build error"
+    return "killed"
 
 
 def main():
     enabled = listed("enabled.txt")
     waived = listed("waived.txt")
+    proved = listed("proved.txt")
     with (HERE / "mutants.tsv").open() as handle:
         rows = [r for r in csv.DictReader(handle, delimiter="\t") if r["unit"] in enabled]
     if not rows:
         print("no unit enabled for mutants")
         return 1
     jobs = int(os.environ.get("LGS_MUTANT_JOBS", "3"))
+    order = sorted(rows, key=lambda r: FIRST.index(r["unit"]) if r["unit"] in FIRST else len(FIRST))
     with ThreadPoolExecutor(jobs) as pool:
-        results = dict(pool.map(run_one, rows))
+        results = dict(pool.map(run_one, order))
     bad = 0
     for row in rows:
-        outcome = results[row["id"]]
+        outcome, seconds = results[row["id"]]
         note = ""
         if outcome in ("line gone", "build error"):
             note = " (row to be removed from the table)"
         elif outcome != "killed":
             if outcome == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
+            elif outcome == "survived" and row["id"] in proved:
+                note = " (proved equivalent by prove.py)"
             else:
                 bad += 1
-        print(f'{row["id"]} {row["unit"]:9} {row["file"]}:{row["line"]} {outcome}{note}')
+        print(f'{row["id"]} {row["unit"]:9} {row["file"]}:{row["line"]} {outcome}{note} {seconds:.0f} s')
     print(f"mutants: {len(rows) - bad} ok, {bad} not killed")
     return 1 if bad else 0
 

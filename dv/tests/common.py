@@ -16,17 +16,20 @@ BUILDS = {
 }
 
 
+def top_build(build):
+    """Arguments of the build of the top-level testbench with the parameters of build."""
+    return dict(toplevel="lgs_tb", filelists=["lgs_top.f"], build_name=build,
+                parameters=BUILDS[build], extra_sources=[TB_PUBLIC, TB], private=True)
+
+
 def run_top(test_module, build, testcase=None, seed=1):
     import sys
     sys.path.insert(0, str(ROOT / "dv"))
     from sim import run
 
-    parameters = BUILDS[build]
-    plusargs = [f"+{k}={v}" for k, v in parameters.items()]
-    run(toplevel="lgs_tb", filelists=["lgs_top.f"], test_module=test_module,
-        test_dir=Path(__file__).resolve().parent, build_name=build,
-        parameters=parameters, extra_sources=[TB_PUBLIC, TB], seed=seed, testcase=testcase,
-        plusargs=plusargs, private=True)
+    plusargs = [f"+{k}={v}" for k, v in BUILDS[build].items()]
+    run(test_module=test_module, test_dir=Path(__file__).resolve().parent, seed=seed,
+        testcase=testcase, plusargs=plusargs, **top_build(build))
 
 
 def results_path():
@@ -43,3 +46,24 @@ def record_result(name, values):
     data = json.loads(path.read_text()) if path.exists() else {}
     data[name] = values
     path.write_text(json.dumps(data, indent=2, sort_keys=True) + "\n")
+
+
+if __name__ == "__main__":
+    import sys
+    from concurrent.futures import ThreadPoolExecutor
+
+    sys.path.insert(0, str(ROOT / "dv"))
+    from sim import build as build_model
+
+    # the named top-level builds side by side, ahead of their tests
+    def attempt(name):
+        try:
+            build_model(**top_build(name))
+            return None
+        except Exception as error:
+            return f"{name}: {error}"
+
+    with ThreadPoolExecutor(len(sys.argv) - 1 or 1) as pool:
+        errors = [e for e in pool.map(attempt, sys.argv[1:]) if e]
+    print("\n".join(errors))
+    sys.exit(1 if errors else 0)
