@@ -13,8 +13,8 @@ RESULTS = $(WORK)/results/asap7/$(UNIT)/base
 REPORTS = $(WORK)/reports/asap7/$(UNIT)/base
 
 # every distinct unit once, each after the units it contains
-UNITS = lgs_port_in lgs_ctrl lgs_deparse lgs_parse_ctx lgs_parse_engine lgs_parse \
-  lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam \
+UNITS = lgs_port_in lgs_ctrl lgs_deparse lgs_parse_ctx lgs_parse_engine lgs_parse_tcam \
+  lgs_parse lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam \
   lgs_action_slot lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage lgs_top
 
 .PHONY: all synth timing report clean

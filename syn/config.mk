@@ -34,7 +34,7 @@ export VERILOG_TOP_PARAMS = $(PARAMS)
 
 # units below a unit stay black boxes, timed through their boundary models
 CHILDREN_lgs_top = lgs_port_in lgs_parse lgs_stage lgs_deparse lgs_ctrl
-CHILDREN_lgs_parse = lgs_parse_engine
+CHILDREN_lgs_parse = lgs_parse_engine lgs_parse_tcam
 CHILDREN_lgs_parse_engine = lgs_parse_ctx
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr

@@ -408,9 +408,9 @@ Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^
 
 A parse step takes two cycles. In the first the lookahead is read from the
-window and compared with every TCAM entry, and the lowest matching entry is
-marked. In the second the marked entry is read, and the next state and cursor
-are written back. The checks of `Errors`_ other than ``PerrMiss`` and
+window and compared with every TCAM entry, and every matching entry is
+marked. In the second the lowest marked entry is read, and the next state and
+cursor are written back. The checks of `Errors`_ other than ``PerrMiss`` and
 ``PerrBudget`` are made in the cycle after, which is early enough to discard
 the next step of the frame before it writes anything. An engine interleaves
 the steps of at least two frames, so it completes one step per cycle whenever

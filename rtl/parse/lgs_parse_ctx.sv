@@ -41,8 +41,8 @@ module lgs_parse_ctx
   logic             [ WordCountW-1:0]             words_got_q;
   logic             [ParseStateW-1:0]             state_q;
   logic             [    CursorW-1:0]             cursor_q;
-  logic             [            7:0]             off0_q;
-  logic             [            7:0]             off1_q;
+  logic             [       PosW-1:0]             pos0_q;
+  logic             [       PosW-1:0]             pos1_q;
   logic             [      StepW-1:0]             steps_q;
   logic             [  NumStacks-1:0][DepthW-1:0] depth_q;
   lgs_parse_admit_t                               admit_q;
@@ -89,8 +89,8 @@ module lgs_parse_ctx
       words_got_q   <= '0;
       state_q       <= '0;
       cursor_q      <= '0;
-      off0_q        <= '0;
-      off1_q        <= '0;
+      pos0_q        <= '0;
+      pos1_q        <= '0;
       steps_q       <= '0;
       depth_q       <= '0;
       admit_q       <= '0;
@@ -108,8 +108,8 @@ module lgs_parse_ctx
       words_got_q   <= '0;
       state_q       <= init_i.state;
       cursor_q      <= '0;
-      off0_q        <= init_i.off0;
-      off1_q        <= init_i.off1;
+      pos0_q        <= PosW'(init_i.off0);
+      pos1_q        <= PosW'(init_i.off1);
       steps_q       <= '0;
       depth_q       <= '0;
       admit_q       <= admit_i;
@@ -128,8 +128,8 @@ module lgs_parse_ctx
       if (step_i && wb_i.hit) begin
         state_q  <= wb_i.state;
         cursor_q <= wb_i.cursor;
-        off0_q   <= wb_i.off0;
-        off1_q   <= wb_i.off1;
+        pos0_q   <= wb_i.pos0;
+        pos1_q   <= wb_i.pos1;
         steps_q  <= steps_q + 1'b1;
         if (wb_i.stack_en) begin
           depth_q[wb_i.stack_id] <= wb_i.depth;
@@ -148,7 +148,7 @@ module lgs_parse_ctx
             csum_q[role_level].ip_off  <= apply_data_i.csum_off;
             csum_q[role_level].l4_kind <= L4None;
             csum_q[role_level].l4_off  <= '0;
-            csum_q[role_level].l4_sum  <= apply_data_i.csum_sum;
+            csum_q[role_level].l4_sum  <= lgs_csum_fold(apply_data_i.csum_raw);
           end
           CsumTcp, CsumUdp: begin
             csum_q[level_q].l4_kind <= (apply_data_i.csum_role == CsumTcp) ? L4Tcp : L4Udp;
@@ -207,8 +207,8 @@ module lgs_parse_ctx
     view_o.ready     = active_q && !term_q && (words_got_q == words_need_q);
     view_o.state     = state_q;
     view_o.cursor    = cursor_q;
-    view_o.off0      = off0_q;
-    view_o.off1      = off1_q;
+    view_o.pos0      = pos0_q;
+    view_o.pos1      = pos1_q;
     view_o.limit     = limit_q;
     view_o.steps     = steps_q;
     view_o.depth     = depth_q;

@@ -31,7 +31,7 @@ module lgs_parse_extract
     logic [NumFieldExtracts-1:0][31:0]  fx_value;
     logic [NumHeaders-1:0]              hdr_mask;
     lgs_csum_role_e                     csum_role;
-    logic [CsumGroups-1:0][17:0]        addr_group;
+    logic [CsumPairs-1:0][16:0]         addr_pair;
   } x2_t;
 
   x2_t                                               x2_d;
@@ -45,10 +45,8 @@ module lgs_parse_extract
   logic             [NumFieldExtracts-1:0][3:0][7:0] fx_raw;
   logic             [                 1:0][7:0]      total_raw;
   logic             [   CsumAddrBytes-1:0][7:0]      addr_raw;
-  logic             [                 7:0]           addr_pos;
 
-  assign window   = window_i[step_i.ctx];
-  assign addr_pos = step_i.cursor[7:0] + 8'(CsumAddrOff);
+  assign window = window_i[step_i.ctx];
 
   lgs_parse_shift #(
       .OUT_BYTES(RunMaxBytes)
@@ -80,7 +78,7 @@ module lgs_parse_extract
       .OUT_BYTES(CsumAddrBytes)
   ) u_addr (
       .window_i(window),
-      .pos_i   (addr_pos),
+      .pos_i   (step_i.addr_pos),
       .data_o  (addr_raw)
   );
 
@@ -146,7 +144,7 @@ module lgs_parse_extract
   assign stack_off = DstW'(step_i.depth) * DstW'(action.stack_stride);
 
   logic [CsumAddrWords-1:0][15:0] addr_word;
-  logic [   CsumGroups-1:0][17:0] addr_group;
+  logic [    CsumPairs-1:0][16:0] addr_pair;
 
   always_comb begin
     x2_d = '0;
@@ -203,33 +201,40 @@ module lgs_parse_extract
       CsumIpv4, CsumIpv6, CsumTcp, CsumUdp: x2_d.csum_role = lgs_csum_role_e'(action.csum);
       default:                              x2_d.csum_role = CsumNone;
     endcase
-    x2_d.addr_group = addr_group;
+    x2_d.addr_pair = addr_pair;
   end
 
-  // address words of the role, in four partial sums
+  // address words of the role, summed in pairs. the match stage has placed the span on the
+  // source address of either ip version
   always_comb begin
     for (int i = 0; i < CsumAddrWords; i++) begin
+      addr_word[i] = {addr_raw[2*i], addr_raw[2*i+1]};
       unique case (action.csum)
-        CsumIpv4: begin
-          if (i < CsumIpv4Words) begin
-            addr_word[i] = {
-              addr_raw[CsumIpv4Off-CsumAddrOff+2*i], addr_raw[CsumIpv4Off-CsumAddrOff+2*i+1]
-            };
-          end else begin
-            addr_word[i] = '0;
-          end
-        end
-        CsumIpv6: addr_word[i] = {addr_raw[2*i], addr_raw[2*i+1]};
+        CsumIpv4: if (i >= CsumIpv4Words) addr_word[i] = '0;
+        CsumIpv6: ;
         default:  addr_word[i] = '0;
       endcase
     end
-    for (int g = 0; g < CsumGroups; g++) begin
-      addr_group[g] = 18'(addr_word[4*g]) + 18'(addr_word[4*g+1]) +
-                      18'(addr_word[4*g+2]) + 18'(addr_word[4*g+3]);
+    for (int j = 0; j < CsumPairs; j++) begin
+      addr_pair[j] = 17'(addr_word[2*j]) + 17'(addr_word[2*j+1]);
     end
   end
 
-  // x2: address sum and policy
+  // x2: address sum as a balanced tree, folded when the context is written
+  logic [CsumPairs/2-1:0][17:0] addr_quad;
+  logic [            1:0][18:0] addr_half;
+  logic [   CsumRawW-1:0]       addr_sum;
+
+  always_comb begin
+    for (int k = 0; k < CsumPairs / 2; k++) begin
+      addr_quad[k] = 18'(x2_q.addr_pair[2*k]) + 18'(x2_q.addr_pair[2*k+1]);
+    end
+    addr_half[0] = 19'(addr_quad[0]) + 19'(addr_quad[1]);
+    addr_half[1] = 19'(addr_quad[2]) + 19'(addr_quad[3]);
+    addr_sum     = CsumRawW'(addr_half[0]) + CsumRawW'(addr_half[1]);
+  end
+
+  // x2: policy
   assign policy_state_o = x2_q.state;
 
   always_comb begin
@@ -250,10 +255,7 @@ module lgs_parse_extract
     apply_d.hdr_mask = x2_q.hdr_mask;
     apply_d.csum_role = x2_q.csum_role;
     apply_d.csum_off = x2_q.dst[7:0];
-    apply_d.csum_sum = lgs_csum_fold(CsumRawW'(x2_q.addr_group[0]) +
-                                        CsumRawW'(x2_q.addr_group[1]) +
-                                        CsumRawW'(x2_q.addr_group[2]) +
-                                        CsumRawW'(x2_q.addr_group[3]));
+    apply_d.csum_raw = addr_sum;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -17,35 +17,37 @@ module lgs_parse_lookup
     output lgs_parse_action_t                                  action_o
 );
 
-  // compare and priority in the key cycle, so the match cycle only reads the entry
-  logic [ParseTcamEntries-1:0] hits;
-  logic [ParseTcamEntries-1:0] below;
+  localparam int unsigned Levels = $clog2(ParseTcamEntries);
 
+  // compare only in the key cycle. the entry priority is resolved in the match cycle by the
+  // read tree below, which picks the lower entry of every pair at no extra depth
   for (genvar i = 0; i < ParseTcamEntries; i++) begin : g_entry
-    assign hits[i] = valid_i[i] && (((value_i[i] ^ key_i) & mask_i[i]) == '0);
+    assign match_o[i] = valid_i[i] && (((value_i[i] ^ key_i) & mask_i[i]) == '0);
   end
 
-  // a hit below each entry, as a prefix or of log depth
-  always_comb begin
-    below = hits << 1;
-    for (int span = 1; span < ParseTcamEntries; span = span * 2) begin
-      below = below | (below << span);
+  // read of the first hit, one pair level at a time
+  for (genvar l = 0; l <= Levels; l++) begin : g_level
+    localparam int unsigned Width = ParseTcamEntries >> l;
+
+    logic              [Width-1:0] any;
+    lgs_parse_action_t [Width-1:0] entry;
+
+    if (l == 0) begin : g_leaf
+      assign any   = match_i;
+      assign entry = action_i;
+    end else begin : g_pair
+      for (genvar i = 0; i < Width; i++) begin : g_node
+        assign any[i] = g_level[l-1].any[2*i] || g_level[l-1].any[2*i+1];
+        assign entry[i] = g_level[l-1].any[2*i] ? g_level[l-1].entry[2*i] :
+            g_level[l-1].entry[2*i+1];
+      end
     end
   end
 
-  assign match_o = hits & ~below;
-
-  // read of the one entry marked in the registered vector
-  always_comb begin
-    action_o = '0;
-    for (int i = 0; i < ParseTcamEntries; i++) begin
-      action_o = action_o | (match_i[i] ? action_i[i] : '0);
-    end
-  end
-
-  assign hit_o = |match_i;
+  assign hit_o    = g_level[Levels].any[0];
+  assign action_o = hit_o ? g_level[Levels].entry[0] : '0;
 
   `LGS_ASSERT_KNOWN(HitKnown_A, hit_o, clk_i, !rst_ni)
-  `LGS_ASSERT(OneEntry_A, $onehot0(match_o), clk_i, !rst_ni)
+  `LGS_ASSERT_INIT(WholeTree_A, ParseTcamEntries == (1 << Levels))
 
 endmodule

@@ -42,13 +42,13 @@ package lgs_parse_pkg;
   localparam int unsigned CsumRawW = 20;
   localparam int unsigned CsumLevelW = $clog2(CsumLevels);
 
-  // address bytes from the cursor, read as one span from the ipv6 source address on
-  localparam int unsigned CsumAddrOff = 8;
+  // address bytes from the cursor, read as one span from the source address on
+  localparam int unsigned CsumIpv6Off = 8;
+  localparam int unsigned CsumIpv4Off = 12;
   localparam int unsigned CsumAddrBytes = 32;
   localparam int unsigned CsumAddrWords = CsumAddrBytes / 2;
-  localparam int unsigned CsumIpv4Off = 12;
   localparam int unsigned CsumIpv4Words = 4;
-  localparam int unsigned CsumGroups = 4;
+  localparam int unsigned CsumPairs = CsumAddrWords / 2;
 
   // bytes a checksum role needs inside the limit
   localparam int unsigned CsumIpv4Span = 20;
@@ -193,8 +193,8 @@ package lgs_parse_pkg;
     logic                             ready;
     logic [ParseStateW-1:0]           state;
     logic [CursorW-1:0]               cursor;
-    logic [7:0]                       off0;
-    logic [7:0]                       off1;
+    logic [PosW-1:0]                  pos0;
+    logic [PosW-1:0]                  pos1;
     logic [CursorW-1:0]               limit;
     logic [StepW-1:0]                 steps;
     logic [NumStacks-1:0][DepthW-1:0] depth;
@@ -209,8 +209,8 @@ package lgs_parse_pkg;
     logic                   last;
     logic [ParseStateW-1:0] state;
     logic [CursorW-1:0]     cursor;
-    logic [7:0]             off0;
-    logic [7:0]             off1;
+    logic [PosW-1:0]        pos0;
+    logic [PosW-1:0]        pos1;
     logic                   stack_en;
     logic [StackIdW-1:0]    stack_id;
     logic [DepthW-1:0]      depth;
@@ -236,6 +236,7 @@ package lgs_parse_pkg;
     logic [RunLenW-1:0]                    run_bytes;
     logic [NumFieldExtracts-1:0][PosW-1:0] fx_pos;
     logic [PosW-1:0]                       lc_pos;
+    logic [7:0]                            addr_pos;
     lgs_parse_action_t                     action;
   } lgs_parse_step_t;
 
@@ -257,7 +258,7 @@ package lgs_parse_pkg;
     logic [NumHeaders-1:0]              hdr_mask;
     lgs_csum_role_e                     csum_role;
     logic [7:0]                         csum_off;
-    logic [15:0]                        csum_sum;
+    logic [CsumRawW-1:0]                csum_raw;
   } lgs_parse_apply_t;
 
   // byte and container writes of one step

@@ -61,7 +61,8 @@ module lgs_parse_step
   assign pick       = pick_q;
   assign pick_valid = pick_valid_q && view_i[pick_q].ready;
 
-  // lookahead positions of every context, formed beside the choice
+  // lookahead positions of every context, kept as sums by the context so that no adder
+  // comes before the window shift
   logic [CtxPerEngine-1:0][PosW-1:0] pos0;
   logic [CtxPerEngine-1:0][PosW-1:0] pos1;
   logic [CtxPerEngine-1:0]           over0;
@@ -71,8 +72,8 @@ module lgs_parse_step
 
   always_comb begin
     for (int l = 0; l < CtxPerEngine; l++) begin
-      pos0[l]   = PosW'(view_i[l].cursor) + PosW'(view_i[l].off0);
-      pos1[l]   = PosW'(view_i[l].cursor) + PosW'(view_i[l].off1);
+      pos0[l]   = view_i[l].pos0;
+      pos1[l]   = view_i[l].pos1;
       over0[l]  = pos0[l] >= PosW'(view_i[l].limit);
       over1[l]  = pos1[l] >= PosW'(view_i[l].limit);
       trunc0[l] = (pos0[l] + PosW'(2)) > PosW'(view_i[l].limit);
@@ -141,6 +142,7 @@ module lgs_parse_step
   logic                                 shift_over;
   logic                [        PosW:0] next_cursor;
   logic                                 budget;
+  logic                [           7:0] addr_off;
 
   always_comb begin
     action = action_i;
@@ -185,21 +187,23 @@ module lgs_parse_step
     for (int f = 0; f < NumFieldExtracts; f++) begin
       step_d.fx_pos[f] = PosW'(cv.cursor) + PosW'(action.fx[f].off);
     end
-    step_d.lc_pos = PosW'(cv.cursor) + PosW'(action.lc_off);
-    step_d.action = action;
+    step_d.lc_pos   = PosW'(cv.cursor) + PosW'(action.lc_off);
+    addr_off        = (action.csum == CsumIpv4) ? 8'(CsumIpv4Off) : 8'(CsumIpv6Off);
+    step_d.addr_pos = 8'(cv.cursor) + addr_off;
+    step_d.action   = action;
 
     // context writes
-    wb_o.valid    = step_d.valid;
-    wb_o.ctx      = mc;
-    wb_o.hit      = hit_i;
-    wb_o.last     = step_d.last;
-    wb_o.state    = action.next_state;
-    wb_o.cursor   = CursorW'(next_cursor);
-    wb_o.off0     = action.next_off0;
-    wb_o.off1     = action.next_off1;
-    wb_o.stack_en = action.stack_en;
-    wb_o.stack_id = action.stack_id;
-    wb_o.depth    = depth + 1'b1;
+    wb_o.valid      = step_d.valid;
+    wb_o.ctx        = mc;
+    wb_o.hit        = hit_i;
+    wb_o.last       = step_d.last;
+    wb_o.state      = action.next_state;
+    wb_o.cursor     = CursorW'(next_cursor);
+    wb_o.pos0       = PosW'(wb_o.cursor) + PosW'(action.next_off0);
+    wb_o.pos1       = PosW'(wb_o.cursor) + PosW'(action.next_off1);
+    wb_o.stack_en   = action.stack_en;
+    wb_o.stack_id   = action.stack_id;
+    wb_o.depth      = depth + 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
