@@ -8,4 +8,5 @@ rtl/common/lgs_secded_dec.sv
 rtl/common/lgs_crc32.sv
 rtl/common/lgs_csum_region.sv
 rtl/common/lgs_rr_arb.sv
+rtl/common/lgs_onehot_mux.sv
 rtl/common/lgs_rst_sync.sv
