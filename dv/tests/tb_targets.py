@@ -3,7 +3,7 @@ import time
 
 import cocotb
 import env  # noqa: F401, before the model imports
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from scapy.layers.l2 import Ether
@@ -28,6 +28,7 @@ SHORT_KINDS = ("ipv4_tcp", "ipv4_udp", "vlan_ipv4", "qinq_ipv4", "mpls_ipv4", "i
 PARSE_BUDGET = 32
 LOOP_STATE = 40
 LOOP_ETHERTYPE = 0x88B6
+RX_DROP_BUF_FULL = 7
 
 
 async def bring_up(dut, seed, watchdog, programs):
@@ -135,11 +136,19 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
             e.sources[port].send(beats, gap=LINE_RATE_CYCLES * slots - len(beats))
     e.harness.extend(40 * frames_per_port * 4 + 100000)
     await e.scoreboard.drain()
-    await e.scoreboard.check_counters(e.lgs)
+    rx, perr, tx = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     sops = sorted(c for s in e.sources for c in s.sop_cycles)
     eops = sorted(c for s in e.sources for c in s.eop_cycles)
     frames = sorted((f.sof_cycle, f.eop_cycle) for sink in e.sinks for f in sink.frames)
+    for text in e.scoreboard.errors[:20]:
+        e.dut._log.warning("scoreboard: %s", text)
+
+    # dispatch stamps rise along a lane unless frames of one port passed each other
+    order_errors = [0] * 4
+    for sink in e.sinks:
+        stamps = [f.user["ts_ingress"] for f in sink.frames]
+        order_errors[sink.lane] = sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31)
     ingress_window = eops[-1] - sops[0] + 1
     egress_window = frames[-1][1] - frames[0][0] + 1
     return {
@@ -151,10 +160,12 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
         "offered_good_per_cycle": round(good / ingress_window, 4),
         "egress_per_cycle": round(len(frames) / egress_window, 4),
         "ingress_stalls": sum(s.stalls for s in e.sources),
-        "rx_drops": sum(map(sum, e.model.rx_drops)),
-        "buffer_drops": sum(d[7] for d in e.model.rx_drops),
-        "tx_drops": sum(map(sum, e.model.tx_drops)),
-        "budget_errors": e.model.perr_counts[P.PERR_BUDGET],
+        "rx_drops": sum(rx.values()),
+        "buffer_drops": sum(rx[(port, RX_DROP_BUF_FULL)] for port in range(4)),
+        "tx_drops": sum(tx.values()),
+        "budget_errors": perr[P.PERR_BUDGET],
+        "scoreboard_errors": len(e.scoreboard.errors),
+        "lane_order_errors": order_errors,
     }
 
 
@@ -165,6 +176,7 @@ async def line_rate_64(dut):
     result = await line_rate(e, 2500, 0.0, 22)
     dut._log.info("line rate: %s", result)
     record_result(f"line_rate_{e.params['NUM_STAGES']}_stages", result)
+    assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
     e.scoreboard.assert_clean()
     assert result["egress_frames"] == 10000, f"{result['egress_frames']} of 10000 frames came out"
     assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
@@ -191,10 +203,11 @@ async def line_rate_budget(dut):
     result["loss_bound_ratio"] = round(bound, 4)
     dut._log.info("line rate with budget-exhausting frames: %s", result)
     record_result(f"line_rate_budget_{e.params['NUM_STAGES']}_stages", result)
-    e.scoreboard.assert_clean()
-    assert result["budget_errors"] == result["bad_items"], "not every bad frame exhausted the budget"
+    assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
+    assert result["buffer_drops"] == 0, f"{result['buffer_drops']} frames dropped for buffer space"
     assert result["egress_frames"] == result["good_frames"], "good frames lost"
-    assert result["buffer_drops"] == 0, "good frames dropped for buffer space"
+    assert result["budget_errors"] == result["bad_items"], "not every bad frame exhausted the budget"
+    e.scoreboard.assert_clean()
     assert result["good_throughput_ratio"] >= bound, "good throughput lost beyond the bad frames' parse time"
 
 
@@ -205,6 +218,7 @@ async def line_rate_malformed(dut):
     result = await line_rate(e, 2500, 0.1, 23)
     dut._log.info("line rate with malformed frames: %s", result)
     record_result(f"line_rate_malformed_{e.params['NUM_STAGES']}_stages", result)
+    assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
     e.scoreboard.assert_clean()
     assert result["egress_frames"] == result["good_frames"], "good frames lost"
     assert result["buffer_drops"] == 0, "good frames dropped for buffer space"
@@ -240,23 +254,57 @@ async def feed_traffic(e, pool, stop, rng):
                 source.send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
 
 
-async def timed_insert(lgs, harness, key, action, data):
-    """Insert with the cycles from the last descriptor write to the visible response."""
+class Handshakes:
+    """Cycles of the W and AR handshakes on the AXI4-Lite port, sampled before each edge."""
+
+    def __init__(self, dut, harness):
+        self.dut = dut
+        self.harness = harness
+        self.writes = []
+        self.reads = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                self.writes.append(self.harness.cycle)
+            if int(dut.s_axil_arvalid.value) and int(dut.s_axil_arready.value):
+                self.reads.append(self.harness.cycle)
+
+
+async def timed_insert(lgs, harness, handshakes, key, action, data):
+    """Insert, timed from the data handshake of the last descriptor write.
+
+    Returns the response, the cycles from the push to the data of the first read that saw
+    it, and the address handshakes of the last read that did not see it and of the first
+    read that did, each counted from that write handshake.
+    """
     responses = await lgs.run(enc.args(enc.exact_key(key), 2))
     assert all(r.status == enc.ST_OK for r in responses)
     words = enc.exact_insert(0, key, action, data)[-1]
     lgs._tagged([words])
     expect = lgs.model.execute([words])[0]
+    writes_before = len(handshakes.writes)
     resp = await lgs.push(words)
     assert resp == regs.RESP_OKAY
+    assert len(handshakes.writes) == writes_before + 4, "descriptor write handshakes not seen"
+    write_cycle = handshakes.writes[-1]
     start = harness.cycle
-    while not await lgs.read(regs.RSP_STATUS) & RSP_VALID:
-        pass
+    not_seen = None
+    while True:
+        status = await lgs.read(regs.RSP_STATUS)
+        address_cycle = handshakes.reads[-1] - write_cycle
+        if status & RSP_VALID:
+            break
+        not_seen = address_cycle
     cycles = harness.cycle - start
     rsp = await lgs.pop()
     assert expect.check(rsp), f"insert answered {rsp.name} moves {rsp.moves}, model {expect.response}"
     expect.accept(rsp)
-    return rsp, cycles
+    return rsp, cycles, not_seen, address_cycle
 
 
 @cocotb.test()
@@ -289,14 +337,21 @@ async def cuckoo_inserts(dut):
     dut._log.info("filled to %d of %d entries, %d FULL", installed, capacity, full)
 
     stop = {"now": False}
+    handshakes = Handshakes(dut, e.harness)
     cocotb.start_soon(feed_traffic(e, pool, stop, rng))
     await e.harness.cycles(200)
     timings = []
+    not_seen = []
+    seen = []
     moves_seen = []
     for number in range(timed):
         key, frame = pool.new_flow()
-        rsp, cycles = await timed_insert(e.lgs, e.harness, key, setups.ACT_EGRESS, 4 + number % 200)
+        rsp, cycles, last_miss, first_hit = await timed_insert(e.lgs, e.harness, handshakes, key,
+                                                               setups.ACT_EGRESS, 4 + number % 200)
         timings.append(cycles)
+        seen.append(first_hit)
+        if last_miss is not None:
+            not_seen.append(last_miss)
         if rsp.status == enc.ST_FULL:
             full += 1
             continue
@@ -307,13 +362,19 @@ async def cuckoo_inserts(dut):
     stop["now"] = True
     await e.finish()
     limit = INSERT_LIMIT + INSERT_PATH
+    # a response is certainly late when a read whose address handshake came `limit` or more
+    # cycles after the write handshake did not see it
     result = {"inserts": len(timings), "max_cycles": max(timings), "mean_cycles": round(sum(timings) / len(timings), 1),
-              "over_limit": sum(1 for t in timings if t > limit), "max_moves": max(moves_seen, default=0),
+              "over_limit": sum(1 for t in timings if t > limit),
+              "max_not_seen_read": max(not_seen, default=None), "max_first_seen_read": max(seen),
+              "mean_first_seen_read": round(sum(seen) / len(seen), 1),
+              "late": sum(1 for t in not_seen if t >= limit), "max_moves": max(moves_seen, default=0),
               "full": full, "start_load": round(start_load / capacity, 3),
               "final_load": round(installed / capacity, 3), "limit": limit, "exact_depth": e.params["EXACT_DEPTH"],
               "egress_frames": sum(e.scoreboard.received)}
     dut._log.info("cuckoo inserts: %s", result)
     record_result("cuckoo_inserts", result)
+    assert result["late"] == 0, f"{result['late']} inserts not visible to a read {limit} cycles after the push"
     assert result["over_limit"] == 0, f"{result['over_limit']} inserts took over {limit} cycles"
 
 
