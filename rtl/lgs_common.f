@@ -8,5 +8,4 @@ rtl/common/lgs_secded_dec.sv
 rtl/common/lgs_crc32.sv
 rtl/common/lgs_csum_region.sv
 rtl/common/lgs_rr_arb.sv
-rtl/common/lgs_onehot_mux.sv
 rtl/common/lgs_rst_sync.sv

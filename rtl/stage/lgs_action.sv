@@ -117,13 +117,11 @@ module lgs_action
     logic [31:0] w_value;
 
     lgs_action_pick u_pick (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .phv_i (phv_i),
-        .idx_i (read_id[r].idx),
-        .b_o   (b_value),
-        .h_o   (h_value),
-        .w_o   (w_value)
+        .phv_i(phv_i),
+        .idx_i(read_id[r].idx),
+        .b_o  (b_value),
+        .h_o  (h_value),
+        .w_o  (w_value)
     );
 
     assign read_value[r] = lgs_class_value(read_id[r].cls, b_value, h_value, w_value);

@@ -38,31 +38,25 @@ module lgs_action_merge
   end
 
   for (genvar j = 0; j < COUNT; j++) begin : g_cnt
-    logic [ NumOps:0]            select;
-    logic [ NumOps:0][WIDTH-1:0] choice;
-    logic [WIDTH-1:0]            value;
+    logic [ NumOps:0]           select;
+    logic [WIDTH-1:0][NumOps:0] column;
+    logic [WIDTH-1:0]           value;
 
     assign select = {hit[j] == '0, hit[j]};
 
-    for (genvar k = 0; k < NumOps; k++) begin : g_choice
-      assign choice[k] = value_i[k][WIDTH-1:0];
+    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
+      for (genvar k = 0; k < NumOps; k++) begin : g_slot_bit
+        assign column[bit_index][k] = value_i[k][bit_index];
+      end
+      assign column[bit_index][NumOps] = cnt_i[j][bit_index];
+      assign value[bit_index] = |(column[bit_index] & select);
     end
-    assign choice[NumOps] = cnt_i[j];
-
-    lgs_onehot_mux #(
-        .WIDTH(WIDTH),
-        .COUNT(NumOps + 1)
-    ) u_mux (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(select),
-        .data_i  (choice),
-        .data_o  (value)
-    );
 
     always_ff @(posedge clk_i) begin
       cnt_o[j] <= value;
     end
+
+    `LGS_ASSERT(OneSlot_A, $onehot0(hit[j]), clk_i, !rst_ni)
   end
 
   `LGS_ASSERT_INIT(SliceSize_A, COUNT >= 2 && (COUNT & (COUNT - 1)) == 0 && COUNT <= NumB)

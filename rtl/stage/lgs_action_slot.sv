@@ -80,23 +80,19 @@ module lgs_action_slot
   assign from_container = op_i.src_kind == SrcContainer;
 
   lgs_action_pick u_pick_dst (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .phv_i (phv_i),
-      .idx_i (op_i.dst.idx),
-      .b_o   (dst_b),
-      .h_o   (dst_h),
-      .w_o   (dst_w)
+      .phv_i(phv_i),
+      .idx_i(op_i.dst.idx),
+      .b_o  (dst_b),
+      .h_o  (dst_h),
+      .w_o  (dst_w)
   );
 
   lgs_action_pick u_pick_src (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .phv_i (phv_i),
-      .idx_i (src_id.idx),
-      .b_o   (src_b),
-      .h_o   (src_h),
-      .w_o   (src_w)
+      .phv_i(phv_i),
+      .idx_i(src_id.idx),
+      .b_o  (src_b),
+      .h_o  (src_h),
+      .w_o  (src_w)
   );
 
   always_comb begin

@@ -36,11 +36,21 @@ module lgs_xbar_slice
   end
 
   // byte select
-  // numbers from 448 up match no byte and give zero
+  // the select of a key byte is decoded once for all eight bits. Numbers from
+  // 448 up match no byte and give zero.
   select_t select;
   logic [XbarEntryBytes-1:0][7:0] key_d;
 
   assign select = select_bank_q[epoch_i];
+
+  // bit b of every phv byte
+  logic [7:0][PhvBytes-1:0] phv_bits;
+
+  for (genvar n = 0; n < PhvBytes; n++) begin : g_column
+    for (genvar b = 0; b < 8; b++) begin : g_bit
+      assign phv_bits[b][n] = phv_bytes_i[n][b];
+    end
+  end
 
   for (genvar i = 0; i < XbarEntryBytes; i++) begin : g_key
     logic [PhvBytes-1:0] hot;
@@ -49,16 +59,9 @@ module lgs_xbar_slice
       assign hot[n] = select[i] == PhvByteW'(n);
     end
 
-    lgs_onehot_mux #(
-        .WIDTH(8),
-        .COUNT(PhvBytes)
-    ) u_mux (
-        .clk_i   (clk_i),
-        .rst_ni  (rst_ni),
-        .select_i(hot),
-        .data_i  (phv_bytes_i),
-        .data_o  (key_d[i])
-    );
+    for (genvar b = 0; b < 8; b++) begin : g_bit
+      assign key_d[i][b] = |(hot & phv_bits[b]);
+    end
   end
 
   always_ff @(posedge clk_i) begin

@@ -27,12 +27,7 @@ module lgs_common_tb (
   // arbiter
   input  logic [3:0]   arb_req_i,
   input  logic         arb_advance_i,
-  output logic [3:0]   arb_gnt_o,
-
-  // one-hot mux
-  input  logic [4:0]   mux_select_i,
-  input  logic [59:0]  mux_data_i,
-  output logic [11:0]  mux_data_o
+  output logic [3:0]   arb_gnt_o
 );
 
   logic [177:0] code;
@@ -94,17 +89,6 @@ module lgs_common_tb (
     .advance_i(arb_advance_i),
     .gnt_o    (arb_gnt_o),
     .gnt_idx_o(arb_idx)
-  );
-
-  lgs_onehot_mux #(
-    .WIDTH(12),
-    .COUNT(5)
-  ) u_mux (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .select_i(mux_select_i),
-    .data_i  (mux_data_i),
-    .data_o  (mux_data_o)
   );
 
 endmodule

@@ -12,8 +12,7 @@ DATA_W = 169
 async def setup(dut):
     cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start())
     for sig in (dut.fifo_push_i, dut.fifo_pop_i, dut.arb_req_i, dut.arb_advance_i,
-                dut.crc_data_i, dut.crc_seed_i, dut.ecc_data_i, dut.ecc_flip_i, dut.fifo_wdata_i,
-                dut.mux_select_i, dut.mux_data_i):
+                dut.crc_data_i, dut.crc_seed_i, dut.ecc_data_i, dut.ecc_flip_i, dut.fifo_wdata_i):
         sig.value = 0
     dut.rst_ni.value = 0
     await ClockCycles(dut.clk_i, 3)
@@ -112,20 +111,3 @@ async def arbiter_round_robin(dut):
         seen.append(int(dut.arb_gnt_o.value))
         await RisingEdge(dut.clk_i)
     assert seen == [4, 1, 4, 1] or seen == [1, 4, 1, 4]
-
-
-@cocotb.test()
-async def onehot_mux_picks_selected_input(dut):
-    rng = random.Random(5)
-    await setup(dut)
-    for trial in range(500):
-        inputs = [rng.getrandbits(12) for _ in range(5)]
-        chosen = trial % 6
-        select = 0 if chosen == 5 else 1 << chosen
-        dut.mux_select_i.value = select
-        dut.mux_data_i.value = sum(value << (12 * i) for i, value in enumerate(inputs))
-        await RisingEdge(dut.clk_i)
-        await Timer(1, unit="ns")
-        expected = 0 if chosen == 5 else inputs[chosen]
-        assert int(dut.mux_data_o.value) == expected, (trial, select)
-
