@@ -99,8 +99,9 @@ Architecture review
      - The stage budget is 14 cycles and the 200-cycle target is stated for
        eight stages. The built stage takes 16 cycles because of the meter
        colour latency, which the README lists as a known issue.
-     - top level ``tb_targets.latency`` at one and eight stages: 166 cycles
-       at most at eight stages; twelve stages not measured
+     - top level ``tb_targets.latency`` at one and eight stages: 170 cycles
+       at most at eight stages; twelve stages not measured, because the
+       twelve-stage build does not fit the memory of the build machine
    * - DR11
      - With 10% budget-exhausting frames the mean is 10.4 steps against eight
        steps per cycle, so only 0.77 frames per cycle are admitted.
@@ -108,7 +109,9 @@ Architecture review
      - Kept at eight engines. A frame costs its steps, and the specification
        states the capacity.
      - parse ``test_throughput``; capacity stated in the parser format
-       document
+       document; top level ``tb_targets.line_rate_budget`` fails at eight
+       stages (0.63 of the offered good rate, ports drop frames for buffer
+       space), a known issue of the README
 
 Second review
 -------------
@@ -215,4 +218,6 @@ reviewed with the requirements and the changed plan only.
      - medium
      - Lane credits and header rows are 64 up to eight stages and 128 above.
      - deparse ``header_rows_deep`` (twelve stages, 128 frames in flight on
-       one lane); ``tb_targets.line_rate_64`` on the twelve-stage build
+       one lane); ``tb_targets.line_rate_64`` on the twelve-stage build is
+       not run, because that build does not fit the memory of the build
+       machine

@@ -54,14 +54,16 @@ bash .ci/run
 
 which installs the Python packages and runs `make lint`, `make test`,
 `make elab` and `make mutants`, and ends with a count of the targets that
-passed. The targets can also be run one at a time.
+passed. Lint runs first and alone, because Verilator's lint of the largest
+build takes most of a 24 GB machine; the other three then run side by side.
+The targets can also be run one at a time.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and on the ends of the parameter ranges |
 | `make test` | every unit testbench, the model self-tests and the top-level tests (two stages, traffic on all four ports), through pytest |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make mutants` | the mutants of the units listed in `dv/mutants/enabled.txt`, each against its unit test |
+| `make mutants` | the mutants of the units listed in `dv/mutants/enabled.txt`, each against its unit test, and the SymbiYosys equivalence proofs of the survivors listed in `dv/mutants/proved.txt` |
 | `make targets` | the eight- and twelve-stage top-level tests, the large range-end build and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 
@@ -73,7 +75,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 - Four ingress ports with frame checks (runt, over 9,216 bytes, MAC error,
   `tkeep` errors, missing SOP, SOP inside a frame, buffer full), each drop
   counted by reason, and a 32 KB store-and-forward buffer per port in two
-  word-interleaved single-port banks.
+  word-interleaved single-port banks, read by the parser and the egress lane
+  through bank allow vectors that come from registers.
 - Parser with round-robin admission under lane credits (64 per lane up to
   eight stages, 128 above) and per-port context shares, eight identical
   engines of four contexts completing one step per cycle each, window reads,
@@ -104,30 +107,40 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 The figures below were measured on the RTL of this landing by the make target
-named in each row.
+named in each row. The eight-stage runs used the simulation build of
+`make targets` (`top_s8`), one at a time on the 24 GB build machine.
 
 | Target | Required | Measured | Target that runs it |
 |---|---|---|---|
-| EOP accepted to first egress beat, 1 stage | reported | 53 to 57 cycles, at most 57 for hit and for miss | `make test` |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles | not measured on this RTL | `make targets` |
-| 10,000 back-to-back 64-byte frames on four ports, all stages active | one packet per clock, zero drops | not measured on this RTL | `make targets` |
-| 10% malformed frames mixed into line-rate traffic, 8 stages | no loss of good throughput, no corruption, every drop counted | not measured on this RTL | `make targets` |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | not measured on this RTL | `make targets` |
+| EOP accepted to first egress beat, 1 stage | reported | 53 to 58 cycles, at most 58 for hit and for miss | `make test` |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles | 165 to 170 cycles, at most 170 for hit and for miss | `make targets` |
+| EOP accepted to first egress beat, 12 stages | reported | not measured (see the known issues) | `make targets` |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, no ingress stall, per-port order kept | `make targets` |
+| the same at 12 stages | one packet per clock, zero drops | not measured (see the known issues) | `make targets` |
+| 10% malformed frames mixed into line-rate traffic, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate (0.877 per clock), every one of the 1,076 malformed frames counted as a receive drop, no buffer drop | `make targets` |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load, a read seeing the answer at most 49 cycles after the command write, 112,540 frames out meanwhile | `make targets` |
+| simulation speed, 8 stages | reported | 166 cycles per second idle and 101 under traffic (234 and 150 per CPU second) on a loaded machine, against 35 to 70 before the faster build | `make targets` |
 
-`make test` ran 144 pytest items on this RTL: every unit testbench, the model
-self-tests and the top-level set on a two-stage build with traffic on all four
-ports. All passed except the known failure listed below. The top-level set
-includes every test program (VXLAN termination with an ACL, the per-flow SYN
-counter, metered rate classes, the ECMP hash split and a random program), the
-corner cases (one register index hit on consecutive cycles from four ports,
-lookups during cuckoo moves, commit with old-epoch packets in flight, the
-parse budget on exactly the last step, `tkeep` all zero on `tlast`, outer and
-inner checksums of rewritten VXLAN frames) and the error cases (single- and
-double-bit errors planted in every ECC-protected table, the scrubber on errors
-that no packet touches, also during back-to-back inserts). Each top-level test
-checks at its end that every frame came out once or was counted once as a drop,
-per-port order, every touched stateful word, counter and meter against the
-model, the ECC counters and every TCP and UDP checksum with scapy.
+`make test` ran 145 pytest items on this RTL (108 unit and model
+items and 37 top-level items): every unit testbench, the model self-tests and
+the top-level set on a two-stage build with traffic on all four ports. All
+passed. `make targets` ran the eight-stage end-to-end set on this RTL: all 17
+cases and the eight-stage scrub case passed. Of the target cases
+`line_rate_budget` and `latency` fail, as the known issues describe. The
+top-level set includes every test program (VXLAN termination with an ACL, the
+per-flow SYN counter, metered rate classes, the ECMP hash split and a random
+program), the corner cases (one register index hit on consecutive cycles from
+four ports with register reads between packets, lookups during cuckoo moves, a
+double-bit error on the move path, commit with old-epoch packets in flight,
+the parse budget on exactly the last step, `tkeep` all zero on `tlast`, outer
+and inner checksums of rewritten VXLAN frames) and the error cases (single-
+and double-bit errors planted in every ECC-protected table, meter
+configuration over a damaged word, the scrubber on errors that no packet
+touches, also during back-to-back inserts, with its counts compared with the
+model). Each top-level test checks at its end that every frame came out once
+or was counted once as a drop, per-port order, every touched stateful word,
+counter and meter against the model, the ECC counters and every TCP and UDP
+checksum with scapy.
 
 ## Synthesis
 
@@ -140,90 +153,118 @@ macros. A unit that contains other units keeps them as black boxes and times
 them through the boundary models that OpenSTA writes at the end of their own
 runs, so a path that crosses a unit boundary is timed in the parent.
 `repair_design` buffers high-fanout nets before timing, and reset pins are not
-timed. Cells are counted before that buffering and without macros.
+timed. Cells are counted before that buffering and without macros, and a
+parent's count includes its children. "Through" counts the combinational
+input-to-output arcs of the unit's boundary model.
 
-| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) |
-|---|---|---|---|---|
-| `lgs_port_in` | 10,899 | 8 | 524 | 12 |
-| `lgs_ctrl` | 55,231 | 0 | 534 | 34 |
-| `lgs_tcam` (128 entries) | 96,931 | 0 | 668 | 35 |
-| `lgs_exact` (depth 1,024) | 133,382 | 192 | 247 | 31 |
-| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414 | 33 |
-| `lgs_cntmtr` | 41,721 | 44 | 189 | 27 |
-| `lgs_xbar_slice` | 27,914 | 0 | 523 | 43 |
-| `lgs_xbar_crc` | 7,171 | 0 | 880 | 43 |
-| `lgs_xbar_hash` (8 slices and 2 CRC blocks) | 242,248 | 0 | 470 | 33 |
-| `lgs_deparse` | 465,957 | 160 | 175 | 21 |
-| `lgs_action_slot` | 9,182 | 0 | 690 | 33 |
-| `lgs_action_mem` | 146,189 | 228 | 428 | 30 |
-| `lgs_action` (32 slots and the memory) | 620,078 | 228 | 414 | 33 |
-| `lgs_parse_ctx` | 23,670 | 0 | 911 | 38 |
-| `lgs_parse_engine` (4 contexts) | 216,960 | 0 | -243 | 33 |
-The crossbar meets its goal of 350,000 cells. The action unit (goal 500,000)
-and the parse engine (goal 120,000) do not, and the engine misses 1,667 ps.
-`lgs_parse`, `lgs_stage` and `lgs_top` have not been synthesized, so the whole
-design has not been timed (see the known issues).
+Every distinct unit was synthesized and timed at full size on the RTL of this
+landing, except `lgs_top`, whose own logic is 11 cells of wiring: its run has
+not been made on this RTL, so the paths between the units at the top have not
+been timed together.
+
+| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
+|---|---|---|---|---|---|
+| `lgs_port_in` | 10,882 | 8 | 500 | 12 | 0 |
+| `lgs_ctrl` | 55,231 | 0 | 534 | 34 | 0 |
+| `lgs_parse_ctx` | 23,639 | 0 | 911 | 37 | 1 |
+| `lgs_parse_engine` (4 contexts) | 219,963 | 0 | 45 | 33 | 0 |
+| `lgs_parse_tcam` (128 entries, 8 lookups) | 691,023 | 0 | 220 | 42 | 249,984 |
+| `lgs_parse` (8 engines and the TCAM) | 2,785,255 | 0 | **-529** | 33 | 26 |
+| `lgs_xbar_slice` | 27,914 | 0 | 523 | 43 | 0 |
+| `lgs_xbar_crc` | 7,171 | 0 | 880 | 43 | 0 |
+| `lgs_xbar_hash` (8 slices and 2 CRC blocks) | 242,248 | 0 | 470 | 33 | 0 |
+| `lgs_exact` (depth 1,024) | 133,382 | 192 | 247 | 31 | 0 |
+| `lgs_tcam` (128 entries) | 96,931 | 0 | 668 | 35 | 0 |
+| `lgs_action_slot` | 9,182 | 0 | 690 | 33 | 0 |
+| `lgs_action_mem` | 146,189 | 228 | 428 | 30 | 0 |
+| `lgs_action` (32 slots and the memory) | 620,078 | 228 | 414 | 33 | 18,304 |
+| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414 | 33 | 0 |
+| `lgs_cntmtr` | 41,721 | 44 | 189 | 27 | 0 |
+| `lgs_stage` | 1,216,599 | 670 | 402 | 24 | 0 |
+| `lgs_deparse` | 465,711 | 160 | 224 | 21 | 0 |
+| default build (sum of the units) | 13,082,528 | 5,552 | | | |
+
+Every unit meets 1,667 ps on its own except `lgs_parse`: the parse TCAM's
+read of the first matching entry (a tree of two-way selects over 128 entries)
+and the engine's use of that entry in the same cycle (length field, next
+cursor and lookahead positions) come to 2,196 ps, so the parser as a whole
+misses by 529 ps (total -24,145 ps). The through arcs of `lgs_parse_tcam` and
+`lgs_action` are paths inside `lgs_parse` and `lgs_stage`, which time them.
 
 ## Known issues
 
-- The parse engine is 216,960 cells against the goal of 120,000 (305,000
-  before the shifter restructure), and its step loop does not close at
-  1,667 ps: `make synth` gives a worst setup slack of -243 ps (total -4,933 ps)
-  from the step output into the first extract register, about 35 cells deep,
-  and the key output arrives at 1,250 ps, which leaves too little for the
-  parse TCAM compare. Registering the lookahead positions of each
-  context and moving the length-field and cursor arithmetic out of the match
-  cycle is the next step. `lgs_parse` as a whole has not been synthesized.
-- `lgs_action` is 620,078 cells against the goal of 500,000 (1.2 million
-  generic gates before the restructure). The largest
-  parts left are the 27 SECDED decoders and encoders of the action RAMs and
-  the operand reads of the 32 slots.
-- The full-size design has not been synthesized and timed as a whole:
-  `lgs_parse` did not finish synthesis within 20 minutes on this machine, and
-  `lgs_stage` and `lgs_top` were not started. `make synth` runs them in order,
-  and the per-unit figures are in the table above. The action unit's boundary
-  model holds 18,304 combinational arcs (for example `color_i` to `phv_o`),
-  which the stage run will have to time.
-- `lgs_port_in` is not registered at its boundary: its buffer grants
-  (`fetch_gnt_o`, `pay_gnt_o`) depend combinationally on the requests, and
-  `rx_tready_o` on `enable_i`.
+- `lgs_parse` misses 1,667 ps by 529 ps (`make synth`) on the path from the
+  parse TCAM's read of the first matching entry to the engine's step in the
+  same cycle. Two attempts were made: the shifter restructure of the engine,
+  and this landing's registered lookahead positions, checksum span position
+  and entry-priority tree, which brought the engine alone from -243 ps to
+  +45 ps. Registering the entry read makes the step three cycles long, which
+  with four contexts per engine would cost throughput on short frames, and
+  has not been done.
+- Area goals missed after two attempts, with the best figures: `lgs_action`
+  620,078 cells against 500,000 (1.2 million generic gates before the
+  restructure), whose largest parts are the 27 SECDED decoders and encoders of
+  the action RAMs and the operand reads of the 32 slots; the parse engine
+  216,960 cells against 120,000 (219,963 after the timing change of this
+  landing); `lgs_stage` 1,216,599 against 1,100,000. Several leaves are far
+  above the 40,000 cells that the layout flow takes unit by unit:
+  `lgs_parse_tcam` (691,023, eight lookups into 128 entries), `lgs_deparse`
+  (465,711, not split into leaves), `lgs_action_mem` (146,189), `lgs_exact`
+  (133,382) and `lgs_parse_engine`'s own logic (125,407).
+- Not every unit boundary is registered: `lgs_parse` has 26 combinational
+  arcs (the port descriptor pop and the admission outputs follow
+  `desc_valid_i`, `enable_i` and `epoch_i` in the same cycle), `lgs_action`
+  has 18,304 inside the stage (for example `color_i` to `phv_o`) and
+  `lgs_parse_ctx` has one inside the engine.
+- `lgs_top` has not been synthesized and timed on this RTL, so the wiring
+  between the units (for example the configuration bus from `lgs_ctrl` to
+  eight stages, unbuffered in synthesis) is untimed. On the RTL before this
+  landing a top-level run with `lgs_parse` as an untimed black box gave
+  +185 ps setup and +31 ps hold.
+- The fast-corner boundary models that `syn/timing.tcl` writes from its
+  two-corner session carry the slow-corner delays, so hold checks across a
+  child boundary are optimistic. Re-timed with models written from a
+  fast-corner session alone, every parent on the RTL before this landing still
+  met hold (+12 ps to +33 ps). The flow has not been changed.
+- With 10% budget-exhausting frames among back-to-back 64-byte frames on four
+  ports (`tb_targets.line_rate_budget`), the ports drop good frames for
+  buffer space: at eight stages 1,697 frames are dropped and 7,447 of 8,980
+  good frames come out, 0.634 of the offered good rate against the bound of
+  0.694 in the design review (DR11). A budget frame holds its parse context
+  for at least 64 cycles, so the 16 contexts of a port, not the steps, limit
+  throughput. Every frame is still counted once and no lane is out of order.
+- `tb_targets.latency` expects equal latency for hits and misses of one frame
+  length. At eight stages 64-byte hits take 165 cycles and misses 166: the
+  first payload read of a frame waits a cycle when its buffer bank was offered
+  to the other reader, and the test's hit and miss frames sit in different
+  banks. The 200-cycle limit is met. The case is listed in
+  `dv/known_failures.txt`.
+- The twelve-stage builds (`top_s12`, `top_large`) were not built for
+  simulation: the eight-stage build takes 16.2 GB to verilate and Verilator's
+  lint of the largest build 22.1 GB, so a twelve-stage simulation build would
+  not fit in this machine's 24 GB. (A build with the one-hot select written
+  as a common cell took 23 GB at eight stages and was reverted for that
+  reason.) The twelve-stage latency and line-rate runs and the large
+  range-end test of `make targets` have not run on this RTL, so the 128 lane
+  credits at twelve stages are shown only by the deparse unit test
+  `header_rows_deep`.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
   stateful result is merged in that cycle.
-- The eight- and twelve-stage tests and the target measurements
-  (`make targets`) were not run on this RTL. Verilating the eight-stage build
-  takes about 16 GB, which did not fit beside the other runs of this landing.
-  On the RTL before the restructure they gave: 161 to 166 cycles from EOP to
-  first egress beat at eight stages, equal for hit and miss; 0.9998 packets
-  per cycle with zero drops over 10,000 back-to-back 64-byte frames on four
-  ports; every good frame out at the offered rate with 10% malformed frames;
-  at most 60 cycles per insert for 1,000 inserts up to 89.9% load at depth
-  256. The simulation speed of the eight-stage build was 35 to 70 cycles per
-  second before; a two-stage build with only the testbench ports public runs
-  at 5,241 cycles per second idle and 1,157 under traffic (655 and 303 with
-  every signal public), and the eight-stage figure has not been measured.
-- With 10% budget-exhausting frames at line rate on a two-stage build
-  (`tb_targets.line_rate_budget`, seed 25), the RTL before the parser
-  restructure lost 1,403 of 8,980 good frames, sent frames of lanes 2 and 3
-  out of order and turned good packets into drop tokens. The case has not
-  been run on this RTL, so this data loss must be assumed present.
-- The deparse unit test `payload_under_refusals` sees two idle cycles inside
-  frames while 40% of the payload reads are refused at random. A lane starts
-  a frame with 256 payload bytes buffered, which does not cover every burst of
-  refusals. It is listed in `dv/known_failures.txt`.
+- The deparse unit test `payload_under_refusals` passes on this RTL with the
+  bank allow vectors, but a lane still starts a frame with 256 payload bytes
+  buffered, and a burst of refused reads longer than that covers would open a
+  gap inside a frame.
 - Exact table: with scrub slots in consecutive cycles (`SCRUB_INTERVAL` 1)
   and many damaged words in one way, each correction that meets a move pauses
   the insertion engine one cycle, so an insert can exceed 64 cycles. The stash
   has no ECC. At depth 1,024 the refill after deleting a quarter of a full
   table stopped at 3,770 keys against 3,837 before the deletes.
-- Two surviving mutants (M22 and M28 of `dv/mutants/mutants.tsv`) are accepted
-  as equivalent on the argument given in `dv/mutants/waived.txt`, without the
-  eqy or mcy proof that the requirement asks for.
-- The model answers `OpMeterCfg` on a meter with an uncorrectable error with
-  StOk, while the stateful format says that the command returns StEccError.
-- `make lint` was run on this RTL for the default build (Verilator `-Wall`
-  clean, about 15 GB and 8 minutes) and the smallest build. Verilator was not
-  run on the largest build (twelve stages, exact depth 4,096, stateful depth
-  16,384), whose memory may exceed 24 GB; slang passes on all three.
-  `.ci/run` as a whole was not run to its end on this RTL.
+- The three surviving mutants (M22, M26 and M28) are proved equivalent with
+  SymbiYosys miters (k-induction) rather than with eqy or mcy. The M26 proof
+  assumes the header length bound that the frame builder asserts, and the M22
+  proof compares the stateful output value only while its valid is asserted
+  (`dv/mutants/proved.txt`).
+- The one-hot AND-OR select by bit column is still written three times
+  (`lgs_action_pick`, `lgs_action_merge`, `lgs_xbar_slice`).
 - The coverage and formal targets and `make pnr` are not built yet.
