@@ -267,4 +267,9 @@ misses by 529 ps (total -24,145 ps). The through arcs of `lgs_parse_tcam` and
   (`dv/mutants/proved.txt`).
 - The one-hot AND-OR select by bit column is still written three times
   (`lgs_action_pick`, `lgs_action_merge`, `lgs_xbar_slice`).
+- `.ci/run` passed on this RTL in 61 minutes (lint 26, test 13, elab 3 and
+  mutants 22 minutes, the last three side by side) while the eight-stage runs
+  shared the machine, against the aim of ten minutes. Verilator's lint of the
+  default and the largest build alone takes about 15 and 22 GB, so it cannot
+  run beside the other targets on a 24 GB machine.
 - The coverage and formal targets and `make pnr` are not built yet.
