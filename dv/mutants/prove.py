@@ -17,6 +17,8 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+from run_mutants import listed, mutated_text
+
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 PROOFS = HERE / "proofs"
@@ -24,28 +26,10 @@ WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "proofs"
 TIMEOUT = int(os.environ.get("LGS_PROOF_TIMEOUT", "3600"))
 
 
-def listed(name):
-    out = {}
-    for line in (HERE / name).read_text().splitlines():
-        line = line.split("#")[0].strip()
-        if line:
-            key, _, rest = line.partition(" ")
-            out[key] = rest.strip()
-    return out
-
-
 def mutate(row, source, target):
-    lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved; it must still be there exactly once
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            raise RuntimeError("mutated line not found exactly once")
-        index = found[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    text = "".join(lines)
+    text = mutated_text(row, source.read_text())
+    if text is None:
+        raise RuntimeError("mutated line not found exactly once")
 
     # the copy becomes a module of its own next to the original
     name = Path(row["file"]).stem

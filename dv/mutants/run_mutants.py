@@ -38,6 +38,21 @@ def listed(name):
     return out
 
 
+def mutated_text(row, text):
+    """The text with the row's line replaced, or None when the line is gone."""
+    lines = text.splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # the line may have moved; it must still be there exactly once
+        found = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(found) != 1:
+            return None
+        index = found[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return "".join(lines)
+
+
 def run_one(row):
     start = time.monotonic()
     outcome = mutate_and_test(row)
@@ -51,17 +66,10 @@ def mutate_and_test(row):
     for item in ("rtl", "dv"):
         shutil.copytree(ROOT / item, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
     source = tree / row["file"]
-    lines = source.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved; it must still be there exactly once
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(found) != 1:
-            return "line gone"
-        index = found[0]
-    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    source.write_text("".join(lines))
+    text = mutated_text(row, source.read_text())
+    if text is None:
+        return "line gone"
+    source.write_text(text)
     env = dict(os.environ, LGS_BUILD=str(tree / "build"), LGS_MUTATED=row["file"])
     try:
         proc = subprocess.run(
