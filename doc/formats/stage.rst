@@ -436,9 +436,12 @@ Every stage executes every scrub slot at index ``meta.ctrl.index``.
 While a commit load is in progress, neither the shadow nor the bank being
 loaded is read. A write-back is dropped when the write port of its copy is
 taken in ``t+9`` by a configuration write, a commit load or the sweep, or when
-the same word of the copy was written in ``t+7`` or ``t+8``. The stored word then
-either holds newer data already or is corrected by a later pass, so a
-write-back never undoes a write. The scrub slot itself leaves the stage
+the same word of the copy was written in ``t+7`` or ``t+8``, so a write-back
+never undoes a write. A bank word whose write-back meets its commit load or
+the sweep is replaced by that load or sweep. The only damaged word left behind
+is a shadow word whose write-back met a configuration write of another word.
+It is corrected by the next pass, and a commit before that pass writes it
+corrected into the bank (see `Commit`_). The scrub slot itself leaves the stage
 unchanged.
 
 ECC events
@@ -480,10 +483,14 @@ Commit
 On ``commit.load`` the key selection, the hash configuration and the stage
 policy are copied from the shadow into bank ``commit.bank`` in the same cycle.
 The action words are copied one per cycle from the shadow RAM into the bank
-RAM, and ``commit_busy_o`` is high from the cycle after the load pulse until the
-last word has been written, 257 cycles in all. The stateful arrays copy their
-programs in the same period and add their own busy. A word is copied with its
-check bits, so an error in the shadow stays detectable in the bank.
+RAM, each decoded and encoded again on the way, and ``commit_busy_o`` is high
+from the cycle after the load pulse until the last word has been written, 258
+cycles in all. The stateful arrays copy their programs in the same period and
+add their own busy. A single-bit error in the shadow word is corrected in the
+bank word. A segment with an uncorrectable error is written with two of its
+check bits inverted, so the error stays detectable in the bank. The load
+reports no ECC event, and the shadow word keeps its error until a scrub slot
+corrects it.
 
 Reset and initialization
 ------------------------

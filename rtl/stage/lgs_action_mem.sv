@@ -105,9 +105,12 @@ module lgs_action_mem
     end
   end
 
-  // commit load, each word written to the bank a cycle after its shadow read
+  // commit load, each word decoded and written to the bank two cycles after
+  // its shadow read
   logic                   load_read_q;
   logic [ActionAddrW-1:0] load_read_index_q;
+  logic                   load_decode_q;
+  logic [ActionAddrW-1:0] load_decode_index_q;
   logic                   load_write_q;
   logic [ActionAddrW-1:0] load_write_index_q;
   logic                   load_bank_q;
@@ -116,12 +119,14 @@ module lgs_action_mem
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_read_q        <= 1'b0;
-      load_read_index_q  <= '0;
-      load_write_q       <= 1'b0;
-      load_write_index_q <= '0;
-      load_bank_q        <= 1'b0;
-      load_error_index_q <= '0;
+      load_read_q         <= 1'b0;
+      load_read_index_q   <= '0;
+      load_decode_q       <= 1'b0;
+      load_decode_index_q <= '0;
+      load_write_q        <= 1'b0;
+      load_write_index_q  <= '0;
+      load_bank_q         <= 1'b0;
+      load_error_index_q  <= '0;
     end else begin
       if (commit_i.load) begin
         load_read_q        <= 1'b1;
@@ -134,12 +139,14 @@ module lgs_action_mem
           load_read_q <= 1'b0;
         end
       end
-      load_write_q       <= load_read_q;
-      load_write_index_q <= load_read_index_q;
+      load_decode_q       <= load_read_q;
+      load_decode_index_q <= load_read_index_q;
+      load_write_q        <= load_decode_q;
+      load_write_index_q  <= load_decode_index_q;
     end
   end
 
-  assign loading = load_read_q || load_write_q;
+  assign loading = load_read_q || load_decode_q || load_write_q;
   assign busy_o  = loading;
 
   // packets read their bank, scrub slots every copy not under load
@@ -252,6 +259,13 @@ module lgs_action_mem
     decoded_q <= decoded;
   end
 
+  // segments of the loaded shadow word that cannot be corrected
+  logic [ActionSegs-1:0] load_seg_dbe_q;
+
+  always_ff @(posedge clk_i) begin
+    load_seg_dbe_q <= seg_dbe[CopyShadow];
+  end
+
   // error words of the banks, captured from the shadow during the load
   word_t [1:0] error_word_q;
 
@@ -259,7 +273,7 @@ module lgs_action_mem
     if (!rst_ni) begin
       error_word_q <= '0;
     end else if (load_write_q && load_write_index_q == load_error_index_q) begin
-      error_word_q[load_bank_q] <= decoded[CopyShadow];
+      error_word_q[load_bank_q] <= decoded_q[CopyShadow];
     end
   end
 
@@ -269,15 +283,33 @@ module lgs_action_mem
 
   // encoders, one per copy. the shadow encoder is shared with configuration
   // writes, because a configuration write takes the port and drops the
-  // shadow write-back of that cycle anyway.
+  // shadow write-back of that cycle anyway. a bank encoder is free during the
+  // load of its bank, because that bank is not scrubbed then.
   word_t [ActionCopies-1:0] encode_data;
   code_t [ActionCopies-1:0] encode_code;
   code_t                    cfg_code;
+  code_t                    load_code;
 
   always_comb begin
     encode_data = decoded_q;
     if (cfg_pending_q) begin
       encode_data[CopyShadow] = staging_q;
+    end
+    if (load_write_q) begin
+      encode_data[CopyBank0+load_bank_q] = decoded_q[CopyShadow];
+    end
+  end
+
+  // a load writes the corrected shadow word, so a single-bit error that a
+  // configuration write kept from its write-back never reaches a bank. an
+  // uncorrectable segment is written with two check bits inverted to stay
+  // uncorrectable.
+  always_comb begin
+    load_code = encode_code[CopyBank0+load_bank_q];
+    for (int unsigned s = 0; s < ActionSegs; s++) begin
+      if (load_seg_dbe_q[s]) begin
+        load_code[ActionSegCodeW*s+ActionSegW+:2] = ~load_code[ActionSegCodeW*s+ActionSegW+:2];
+      end
     end
   end
 
@@ -314,7 +346,7 @@ module lgs_action_mem
         if (c != CopyShadow && load_write_q && load_bank_q == 1'(c - CopyBank0)) begin
           port_taken[c] = 1'b1;
           ram_waddr[c]  = load_write_index_q;
-          ram_wdata[c]  = ram_rdata[CopyShadow];
+          ram_wdata[c]  = load_code;
         end
       end
       writeback_go[c] = writeback_q[c] && !port_taken[c] &&
@@ -342,6 +374,8 @@ module lgs_action_mem
   end
 
   `LGS_ASSERT_NEVER(LoadWhileBusy_A, commit_i.load && loading, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(LoadEncoderShared_A, load_write_q && writeback_q[CopyBank0+load_bank_q], clk_i,
+                    !rst_ni)
   `LGS_ASSERT_NEVER(ReadDuringSweep_A, (rd_valid_i || scrub_valid_i) && sweep_active_q, clk_i,
                     !rst_ni)
   `LGS_ASSERT_NEVER(ReadLoadingBank_A, rd_valid_i && loading && rd_epoch_i == load_bank_q, clk_i,

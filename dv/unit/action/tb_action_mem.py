@@ -235,6 +235,77 @@ async def write_back_yields_to_newer_write(dut):
 
 
 @cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def load_writes_corrected_words(dut):
+    """A commit load writes a shadow word with a single-bit error corrected into the bank and
+    keeps a word with a double-bit error uncorrectable."""
+    rng = random.Random(26)
+    words = {60: rng.getrandbits(WORD_BITS), 61: rng.getrandbits(WORD_BITS)}
+    bench = Bench(dut)
+    await bench.start()
+    for index, word in words.items():
+        await bench.write_word(index, word)
+    await bench.commit(0)
+    await bench.commit(1)
+    clean = {index: bench.ram(SHADOW, index) for index in words}
+    bench.take_events()
+
+    bench.plant(SHADOW, 60, [data_bit(3, 31)])
+    bench.plant(SHADOW, 61, [data_bit(4, 2), data_bit(4, 250)])
+    await bench.commit(0)
+    assert not bench.take_events(), "a load reported events"
+    assert bench.ram(BANK0, 60) == clean[60], "the load copied a single-bit error into the bank"
+    assert bench.ram(SHADOW, 60) == clean[60] ^ (1 << data_bit(3, 31)), "a load wrote the shadow"
+    assert await bench.packet_read(0, 60) == words[60]
+    assert await bench.packet_read(0, 61) == 0, "a packet did not get the error word"
+    await ClockCycles(dut.clk_i, 4)
+    await FallingEdge(dut.clk_i)
+    expect_events(bench.take_events(), [(BANK0, 1)], 61)
+
+    await bench.scrub(61)
+    expect_events(bench.take_events(), [(SHADOW, 1), (BANK0, 1)], 61)
+    await bench.scrub(60)
+    expect_events(bench.take_events(), [(SHADOW, 0)], 60)
+    assert bench.ram(SHADOW, 60) == clean[60]
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
+async def shadow_write_back_meets_configuration_write(dut):
+    """A configuration write of another word takes the shadow's port in the write-back cycle; the
+    damaged shadow word stays until the next scrub, and a commit before it loads the corrected
+    word."""
+    rng = random.Random(27)
+    word = rng.getrandbits(WORD_BITS)
+    bench = await loaded_bench(dut, 90, word)
+    clean = bench.ram(SHADOW, 90)
+    newer = rng.getrandbits(WORD_BITS)
+    bench.plant(SHADOW, 90, [data_bit(2, 9)])
+
+    # the last chunk a cycle after the scrub read puts the word write in the write-back cycle
+    for chunk in range(CHUNKS - 1):
+        dut.cfg_i.value = cfg_beat(STAGE, 91, chunk, 0, (newer >> (CHUNK_BITS * chunk)) & ((1 << CHUNK_BITS) - 1))
+        await FallingEdge(dut.clk_i)
+    dut.cfg_i.value = 0
+    dut.scrub_valid_i.value = 1
+    dut.scrub_index_i.value = 90
+    await FallingEdge(dut.clk_i)
+    dut.scrub_valid_i.value = 0
+    dut.cfg_i.value = cfg_beat(STAGE, 91, CHUNKS - 1, 1, newer >> (CHUNK_BITS * (CHUNKS - 1)))
+    await FallingEdge(dut.clk_i)
+    dut.cfg_i.value = 0
+    await ClockCycles(dut.clk_i, 6)
+    await FallingEdge(dut.clk_i)
+    expect_events(bench.take_events(), [(SHADOW, 0)], 90)
+    assert bench.ram(SHADOW, 90) == clean ^ (1 << data_bit(2, 9)), "the write-back did not meet the write"
+
+    await bench.commit(1)
+    assert bench.ram(BANK1, 90) == clean, "the commit loaded the damaged word"
+    assert await bench.packet_read(1, 90) == word
+    await bench.scrub(90)
+    expect_events(bench.take_events(), [(SHADOW, 0)], 90)
+    assert bench.ram(SHADOW, 90) == clean
+
+
+@cocotb.test(timeout_time=TIMEOUT_US, timeout_unit="us")
 async def copies_under_load_are_skipped(dut):
     """During a commit load the shadow and the bank being loaded are not scrubbed; the next
     scrub after the load corrects them."""

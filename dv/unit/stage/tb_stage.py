@@ -768,10 +768,15 @@ async def scrub_skips_copies_under_load(dut):
     assert env.bench.ecc_totals() == (3, 0), env.bench.ecc_events
     while int(dut.commit_busy_o.value):
         await env.bench.cycle()
+    # the load wrote bank 1 corrected, so the shadow alone is left damaged
     env.bench.ecc_events.clear()
     await env.run([env.bench.ctrl(CTRL_NOP, index=4, kind=SLOT_SCRUB)])
     await env.bench.idle(10)
-    assert env.bench.ecc_totals() == (2, 0), env.bench.ecc_events
+    assert env.bench.ecc_totals() == (1, 0), env.bench.ecc_events
+    env.bench.ecc_events.clear()
+    await env.run([env.bench.ctrl(CTRL_NOP, index=4, kind=SLOT_SCRUB)])
+    await env.bench.idle(10)
+    assert env.bench.ecc_totals() == (0, 0), env.bench.ecc_events
 
 
 def random_cnt(rng):
