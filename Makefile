@@ -15,7 +15,7 @@ BUILDS = \
   "NUM_STAGES=8 EXACT_DEPTH=1024 TCAM_ENTRIES=128 SALU_DEPTH=4096" \
   "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
 
-.PHONY: all lint test targets elab mutants synth clean
+.PHONY: all lint test targets elab mutants formal synth clean
 
 all: lint test elab
 
@@ -65,6 +65,9 @@ elab:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
 	$(PYTHON) dv/mutants/prove.py
+
+formal:
+	$(PYTHON) dv/formal/run.py
 
 synth:
 	$(MAKE) -C syn all

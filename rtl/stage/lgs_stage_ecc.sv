@@ -30,6 +30,10 @@ module lgs_stage_ecc
     assign dbe[s]   = evt_i[s].valid && evt_i[s].dbe;
 
     `LGS_ASSERT(SourceUnit_A, evt_i[s].valid |-> evt_i[s].unit == source_unit(s), clk_i, !rst_ni)
+    `LGS_ASSERT(DbeUnit_A, !$past(rst_ni && dbe[s] && dbe < 2 << s) || sum_o.dbe_unit == $past(
+                evt_i[s].unit), clk_i, !rst_ni)
+    `LGS_ASSERT(DbeIndex_A, !$past(rst_ni && dbe[s] && dbe < 2 << s) || sum_o.dbe_index == $past(
+                evt_i[s].index), clk_i, !rst_ni)
   end
 
   // counts, and the location of the highest source with a double-bit error
@@ -56,6 +60,9 @@ module lgs_stage_ecc
 
   `LGS_ASSERT_INIT(CountFits_A, EccSources < (1 << EccCountW))
   `LGS_ASSERT_KNOWN(ValidKnown_A, valid, clk_i, !rst_ni)
+  `LGS_ASSERT(SbeCount_A, !$past(rst_ni) || sum_o.sbe == $past($countones(sbe)), clk_i, !rst_ni)
+  `LGS_ASSERT(DbeCount_A, !$past(rst_ni) || sum_o.dbe == $past($countones(dbe)), clk_i, !rst_ni)
+  `LGS_ASSERT(DbeValid_A, sum_o.dbe_valid == (sum_o.dbe != '0), clk_i, !rst_ni)
   `LGS_COVER(SeveralSources_C, $countones(valid) > 1, clk_i, !rst_ni)
   `LGS_COVER(SeveralDbe_C, $countones(dbe) > 1, clk_i, !rst_ni)
 

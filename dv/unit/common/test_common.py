@@ -3,13 +3,22 @@ from pathlib import Path
 import sim
 
 HERE = Path(__file__).resolve().parent
+FORMAL = HERE.parents[1] / "formal"
+
+# property checkers bound into the units
+CHECKERS = [
+    FORMAL / "lgs_fifo_sva.sv",
+    FORMAL / "lgs_rr_arb_sva.sv",
+    FORMAL / "lgs_secded_sva.sv",
+    FORMAL / "lgs_common_bind.sv",
+]
 
 
 def test_common():
     sim.run(
         toplevel="lgs_common_tb",
         filelists=["lgs_common.f"],
-        extra_sources=[HERE / "lgs_common_tb.sv"],
+        extra_sources=[HERE / "lgs_common_tb.sv", *CHECKERS],
         test_module="tb_common",
         test_dir=HERE,
         build_name="common",

@@ -992,6 +992,8 @@ async def test_counter_saturation(dut):
         flat |= (MASK32 - 1) << (32 * rx_index)
         flat |= (MASK32 - 2) << (32 * sbe_index)
         stats.cnt_q.value = flat
+        # the bound reference model of the ECC counters starts from the same count
+        stats.u_stats_sva.sbe_q.value = MASK32 - 2
         await env.cycles(1)
         assert await env.read_ok(RX_DROP) == MASK32 - 1
         assert await env.read_ok(ECC_SBE) == MASK32 - 2

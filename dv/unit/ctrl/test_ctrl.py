@@ -5,6 +5,15 @@ import pytest
 import sim
 
 HERE = Path(__file__).resolve().parent
+FORMAL = HERE.parents[1] / "formal"
+
+# property checkers bound into the units
+CHECKERS = [
+    FORMAL / "lgs_ctrl_cmd_sva.sv",
+    FORMAL / "lgs_ctrl_stats_sva.sv",
+    FORMAL / "lgs_fifo_sva.sv",
+    FORMAL / "lgs_ctrl_bind.sv",
+]
 
 BUILDS = {
     "default": {"NUM_STAGES": 8, "EXACT_DEPTH": 1024, "TCAM_ENTRIES": 128, "SALU_DEPTH": 4096},
@@ -35,7 +44,7 @@ def test_ctrl(build):
         test_dir=HERE,
         build_name=f"ctrl_{build}",
         parameters=params,
-        extra_sources=[HERE / "lgs_ctrl_tb.sv"],
+        extra_sources=[HERE / "lgs_ctrl_tb.sv", *CHECKERS],
         plusargs=[f"+{name}={value}" for name, value in params.items()],
         testcase=None if build == "default" else PARAMETER_TESTS,
     )

@@ -1,0 +1,38 @@
+bind lgs_ctrl_stats lgs_ctrl_stats_sva #(
+    .NUM_STAGES(NUM_STAGES)
+) u_stats_sva (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ecc_sum_i (ecc_sum_i),
+    .wr_addr_i (wr_addr_i),
+    .clear_i   (clear_i),
+    .rd_valid_i(rd_valid_i),
+    .rd_addr_i (rd_addr_i),
+    .rd_data_i (rd_data_o)
+);
+
+bind lgs_fifo lgs_fifo_sva #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH)
+) u_fifo_sva (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (push_i),
+    .wdata_i(wdata_i),
+    .full_i (full_o),
+    .pop_i  (pop_i),
+    .rdata_i(rdata_o),
+    .empty_i(empty_o),
+    .count_i(count_o),
+    .track_i(1'b1)
+);
+
+bind lgs_ctrl_cmd lgs_ctrl_cmd_sva u_cmd_sva (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cmd_pop_i  (cmd_pop_o),
+    .cmd_desc_i (cmd_desc_i),
+    .rsp_full_i (rsp_full_i),
+    .rsp_push_i (rsp_push_o),
+    .rsp_entry_i(rsp_entry_o)
+);
