@@ -283,8 +283,8 @@ module lgs_action_mem
 
   // encoders, one per copy. the shadow encoder is shared with configuration
   // writes, because a configuration write takes the port and drops the
-  // shadow write-back of that cycle anyway. a bank encoder is free during the
-  // load of its bank, because that bank is not scrubbed then.
+  // shadow write-back of that cycle anyway, and with the commit load, which
+  // no configuration write meets.
   word_t [ActionCopies-1:0] encode_data;
   code_t [ActionCopies-1:0] encode_code;
   code_t                    cfg_code;
@@ -295,9 +295,6 @@ module lgs_action_mem
     if (cfg_pending_q) begin
       encode_data[CopyShadow] = staging_q;
     end
-    if (load_write_q) begin
-      encode_data[CopyBank0+load_bank_q] = decoded_q[CopyShadow];
-    end
   end
 
   // a load writes the corrected shadow word, so a single-bit error that a
@@ -305,7 +302,7 @@ module lgs_action_mem
   // uncorrectable segment is written with two check bits inverted to stay
   // uncorrectable.
   always_comb begin
-    load_code = encode_code[CopyBank0+load_bank_q];
+    load_code = encode_code[CopyShadow];
     for (int unsigned s = 0; s < ActionSegs; s++) begin
       if (load_seg_dbe_q[s]) begin
         load_code[ActionSegCodeW*s+ActionSegW+:2] = ~load_code[ActionSegCodeW*s+ActionSegW+:2];
@@ -374,8 +371,7 @@ module lgs_action_mem
   end
 
   `LGS_ASSERT_NEVER(LoadWhileBusy_A, commit_i.load && loading, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(LoadEncoderShared_A, load_write_q && writeback_q[CopyBank0+load_bank_q], clk_i,
-                    !rst_ni)
+  `LGS_ASSERT_NEVER(LoadEncoderShared_A, load_write_q && cfg_pending_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ReadDuringSweep_A, (rd_valid_i || scrub_valid_i) && sweep_active_q, clk_i,
                     !rst_ni)
   `LGS_ASSERT_NEVER(ReadLoadingBank_A, rd_valid_i && loading && rd_epoch_i == load_bank_q, clk_i,
