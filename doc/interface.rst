@@ -600,7 +600,8 @@ data in the addressed stage. It answers StOk with the number of cuckoo moves
 changed), StFull when neither a path of 8 moves nor the 8-entry stash can take
 it (nothing is changed), or StEccError when a victim entry on the path holds an
 uncorrectable error (nothing is changed). An insert completes within 64 cycles
-of reaching the stage.
+of reaching the stage, at every scrub interval. While the stash holds keys, an
+insert can also move one of them back into a way before it answers.
 
 When the engine is idle and the response FIFO has room, the request of an exact
 table operation reaches its stage 4 cycles after the handshake of the fourth
@@ -718,9 +719,9 @@ is placed is not specified.
 
 An exact insert or delete and the lookups of packets meet in the stage. A key
 that is installed is never missed, also while it is being moved, and while the
-table moves it from the stash back into a way between commands. A lookup
-during an insert or delete sees the table either before or after that command,
-and which one is not specified. Lookups after the response has been pushed
+table moves it from the stash back into a way, between commands or at the end
+of an insert. A lookup during an insert or delete sees the table either before
+or after that command, and which one is not specified. Lookups after the response has been pushed
 sees the new table.
 
 A shadow write that is answered before an ``OpCommit`` starts is part of that

@@ -101,8 +101,10 @@ only while the engine is idle and the sweep has finished. Every accepted
 request is answered by exactly one pulse of ``tbl_rsp_o.valid``. The set of
 installed keys changes for lookups at the response. A lookup presented before
 the response cycle sees the old set, and a lookup presented in the response
-cycle or later sees the new one. The moves of an insert are written before
-its response and do not change the set.
+cycle or later sees the new one. An insert with a chained drain (see `Stash
+drain`_) is the exception, because its key is installed from the cycle after
+its last write and the response follows the drain. The moves of an insert and
+of a drain do not change the set.
 
 ==============  ======================  =======================================
 Operation       Status                  Condition
@@ -192,6 +194,15 @@ request presented during a drain search ends the search at once, and the key
 keeps its mark for a later attempt. A drain whose writes have begun finishes
 them first, which takes at most 9 cycles.
 
+Because a request ends these drains, keys that enter the stash while commands
+arrive back to back would otherwise stay there. An insert that is placed in a
+way with ``n`` < 7 moves while the stash holds keys is therefore followed by a
+chained drain of one stash key before the insert is answered. The stash keys
+take turns, from the entry after the one searched last. The search of a
+chained drain stops after level 7 - ``n``, and otherwise the drain runs like
+the drains above. An insert with its chained drain takes no longer than an
+insert with 8 moves.
+
 Delete
 ~~~~~~
 
@@ -224,16 +235,15 @@ decided from the candidates, no write           6
 insert into an empty candidate                  7
 delete from a way                               7
 insert with a path of ``n`` moves               4 + 6n
+insert with a chained drain                     at most 52
 insert into the stash, or ``StFull``            at most 43
 ``StEccError`` in a victim                      at most 41
 ==============================================  ==========
 
 A drain can hold off acceptance for at most 9 cycles, so every insert is
-answered within 61 cycles of the first cycle in which it is presented. Each
-cycle in which a scrub write-back holds the engine (see below) adds one cycle
-to the command in progress. Such a hold needs scrub requests in consecutive
-cycles, so the bound of 61 cycles is unconditional when scrub requests are at
-least two cycles apart.
+answered within 61 cycles of the first cycle in which it is presented. Scrub
+write-backs never hold the engine, so the bound holds at every scrub rate and
+number of damaged entries.
 
 Reset and sweep
 ---------------
@@ -256,29 +266,52 @@ lookup. A scrub step therefore needs no engine time and is never delayed or
 dropped, at any rate up to one request per cycle.
 
 Every way with a single-bit error is written back with its corrected entry
-through port B. A write-back that meets an engine access of the same way waits
-in a register of one entry per way. The engine never uses port B of one way in
-two consecutive cycles, so a waiting write-back is written in the next cycle.
-When another write-back of that way arrives in that cycle, the waiting one is
-written and the engine repeats its step one cycle later. No write-back is lost.
-A write-back is dropped only when the engine writes the same slot between the
-scrub read and the write-back, because that write has already replaced the
-damaged word with a new code word. A write-back therefore never undoes a move,
-an insert or a delete. An uncorrectable entry is reported and left unchanged.
+through port B, in the cycle the decoded entry is ready. The engine has
+priority on port B. A write-back that meets an engine access of the same way
+instead sets the repair mark of its group of 16 slots, one mark per group and
+way. A way with a marked group reads the 16 slots of the lowest marked group
+through port B in cycles that the engine and the write-backs leave free,
+clearing the mark as the scan starts, and writes every corrected entry back
+three cycles after its read. A repair write that meets an engine access or a
+write-back marks its group again. A mark stands for any number of corrections
+in its group, so none is lost at any scrub rate.
 
-``ecc_evt_o`` holds one event per RAM port and way. Every read of a word with an
-error gives one event, in the port of that read, with ``unit`` = ``EccExact``.
-A lookup that reads three damaged entries gives three events, and a damaged
-entry that is read by a lookup and by the engine in the same cycle gives an
-event on each port. Events are never merged or dropped.
+A write-back or repair write is dropped only when the engine or another
+correction writes the same slot between the read and the write-back, because
+that write has already replaced the damaged word with a new code word. A write-back therefore never
+undoes a move, an insert or a delete. An uncorrectable entry is reported and
+left unchanged.
+
+``ecc_evt_o`` holds one event per RAM port and way. Every lookup, scrub and
+engine read of a word with an error gives one event, in the port of that read,
+with ``unit`` = ``EccExact``. A lookup that reads three damaged entries gives
+three events, and a damaged entry that is read by a lookup and by the engine in
+the same cycle gives an event on each port. Events are never merged or
+dropped.
+
+A single-bit error found by a scrub step is reported once, by the step or by
+the repair that corrects it. When the write-back of the step sets a repair
+mark, or a repair write corrects the entry between the step's read and its
+write-back, the step gives no event and its write-back is not made, and the
+repair write gives the event. Every repair write gives one corrected event,
+also for an entry that no scrub step has read yet, which the scrub step then
+finds clean. A repair write is dropped with no event when a write-back or the
+engine writes its entry between the repair read and the repair write. A repair
+read gives no event, and an uncorrectable entry met by a repair scan is left
+to the scrub steps and lookups that read it. A marked entry that the engine
+rewrites before its repair is therefore not reported.
 
 ======  ======================================================  ===============
-Port    Reads                                                   Event cycle
+Port    Events                                                  Event cycle
 ======  ======================================================  ===============
 0 to 3  port A of way 0 to 3, by lookups and scrub steps        read cycle + 4
-4 to 7  port B of way 0 to 3, by the engine (candidates, the
-        keys read by a search, drains)                          read cycle + 3
+4 to 7  port B of way 0 to 3, by the engine (candidates, the    read cycle + 3
+        keys read by a search, drains)
+4 to 7  repair writes of way 0 to 3                             write cycle + 3
 ======  ======================================================  ===============
+
+A repair write takes port B in a cycle without an engine access, so its event
+never meets an engine read event of the same way.
 
 ==================  =======================================================
 Field               Value

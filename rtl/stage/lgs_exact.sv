@@ -58,7 +58,14 @@ module lgs_exact
   logic [NumWays-1:0] eng_we;
   logic [NumWays-1:0][IdxW-1:0] eng_addr;
   lgs_exact_entry_t [NumWays-1:0] eng_entry;
-  logic stall;
+
+  logic [NumWays-1:0] rep_read;
+  lgs_exact_entry_t [NumWays-1:0] rep_entry;
+  logic [NumWays-1:0] rep_sbe;
+  logic [NumWays-1:0] rep_dbe;
+  lgs_exact_err_t [NumWays-1:0] rep_err;
+  logic [NumWays-1:0] scrub_quiet;
+  lgs_exact_err_t [NumWays-1:0] scrub_err;
 
   logic scrub_valid;
   logic [NumWays-1:0] corr_valid;
@@ -128,7 +135,10 @@ module lgs_exact
       .b_addr_o       (eng_addr),
       .b_entry_o      (eng_entry),
       .b_rdata_i      (b_rdata),
-      .stall_i        (stall),
+      .rep_read_i     (rep_read),
+      .rep_entry_o    (rep_entry),
+      .rep_sbe_o      (rep_sbe),
+      .rep_dbe_o      (rep_dbe),
       .stash_o        (stash),
       .seed_a_o       (seed_a_o),
       .seed_b_o       (seed_b_o),
@@ -151,21 +161,37 @@ module lgs_exact
       .eng_we_i     (eng_we),
       .eng_addr_i   (eng_addr),
       .eng_entry_i  (eng_entry),
-      .stall_o      (stall),
+      .rep_read_o   (rep_read),
+      .rep_entry_i  (rep_entry),
+      .rep_sbe_i    (rep_sbe),
+      .rep_dbe_i    (rep_dbe),
+      .rep_err_o    (rep_err),
+      .quiet_o      (scrub_quiet),
       .b_req_o      (b_req),
       .b_we_o       (b_we),
       .b_addr_o     (b_addr),
       .b_wdata_o    (b_wdata)
   );
 
-  // ecc events, port a reads by way, then port b reads by way
+  // ecc events, port a reads by way, then port b reads by way. a scrub
+  // correction that a repair makes is reported by the repair write instead,
+  // and a repair write takes port b in a cycle without an engine read.
   logic [EccExactPorts-1:0] evt_valid;
+  logic [NumWays-1:0] eng_err_valid;
+  logic [NumWays-1:0] rep_err_valid;
 
   for (genvar w = 0; w < NumWays; w++) begin : g_evt
-    assign ecc_evt_o[w]         = lgs_exact_evt(lkp_err[w]);
-    assign ecc_evt_o[NumWays+w] = lgs_exact_evt(eng_err[w]);
+    always_comb begin
+      scrub_err[w] = lkp_err[w];
+      scrub_err[w].valid = lkp_err[w].valid && !scrub_quiet[w];
+    end
+
+    assign ecc_evt_o[w]         = lgs_exact_evt(scrub_err[w]);
+    assign ecc_evt_o[NumWays+w] = lgs_exact_evt(eng_err[w].valid ? eng_err[w] : rep_err[w]);
     assign evt_valid[w]         = ecc_evt_o[w].valid;
     assign evt_valid[NumWays+w] = ecc_evt_o[NumWays+w].valid;
+    assign eng_err_valid[w]     = eng_err[w].valid;
+    assign rep_err_valid[w]     = rep_err[w].valid;
   end
 
 `ifndef SYNTHESIS
@@ -195,5 +221,6 @@ module lgs_exact
   `LGS_ASSERT(ExactStage_A, stage_i < StageW'(MaxStages), clk_i, !rst_ni)
   `LGS_ASSERT_INIT(ExactEccPorts_A, EccExactPorts == 2 * NumWays)
   `LGS_ASSERT_KNOWN(EccKnown_A, evt_valid, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(EccPortB_A, |(eng_err_valid & rep_err_valid), clk_i, !rst_ni)
 
 endmodule

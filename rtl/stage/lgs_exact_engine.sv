@@ -20,7 +20,12 @@ module lgs_exact_engine
     output logic             [NumWays-1:0][      IdxW-1:0] b_addr_o,
     output lgs_exact_entry_t [NumWays-1:0]                 b_entry_o,
     input  logic             [NumWays-1:0][EntryCodeW-1:0] b_rdata_i,
-    input  logic                                           stall_i,
+
+    // repair reads of port b, decoded here for the scrub corrections
+    input  logic             [NumWays-1:0] rep_read_i,
+    output lgs_exact_entry_t [NumWays-1:0] rep_entry_o,
+    output logic             [NumWays-1:0] rep_sbe_o,
+    output logic             [NumWays-1:0] rep_dbe_o,
 
     output lgs_exact_entry_t [StashEntries-1:0] stash_o,
     output logic             [            31:0] seed_a_o,
@@ -80,6 +85,17 @@ module lgs_exact_engine
   logic drain_clear_q;
   logic way_freed;
 
+  logic chain_q;
+  logic chain_ok;
+  logic chain_start;
+  logic chain_end;
+  logic [StashIdxW-1:0] chain_idx;
+  logic [StashIdxW-1:0] chain_ptr_q;
+  lgs_tbl_rsp_t chain_rsp_q;
+  lgs_tbl_rsp_t done_rsp;
+  logic [StashEntries-1:0] stash_valid;
+  logic [MovesW-1:0] limit_q;
+
   logic [NumWays-1:0][DEPTH-1:0] mirror_q;
   logic mirror_we;
   logic [WayW-1:0] mirror_way;
@@ -109,6 +125,7 @@ module lgs_exact_engine
   logic [NumWays-1:0] dbe_q;
   logic [NumWays-1:0] issue;
   logic [NumWays-1:0] issue_q;
+  logic [NumWays-1:0] rep_read_q;
   logic [NumWays-1:0] decode_q;
 
   lgs_exact_fields_t [NumWays-1:0] fields;
@@ -193,8 +210,8 @@ module lgs_exact_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_q != '0) begin
-      raw_q <= b_rdata_i;
+    for (int w = 0; w < NumWays; w++) begin
+      if (issue_q[w] || rep_read_q[w]) raw_q[w] <= b_rdata_i[w];
     end
     if (state_q == EngDecode) begin
       entry_q <= dec_entry;
@@ -204,16 +221,18 @@ module lgs_exact_engine
 
   // every port b read is checked and reported, also when a drain step is
   // abandoned before its decode
-  assign issue = b_req_o & ~b_we_o & {NumWays{!stall_i}};
+  assign issue = b_req_o & ~b_we_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issue_q  <= '0;
-      decode_q <= '0;
-      err_q    <= '0;
+      issue_q    <= '0;
+      rep_read_q <= '0;
+      decode_q   <= '0;
+      err_q      <= '0;
     end else begin
-      issue_q  <= issue;
-      decode_q <= issue_q;
+      issue_q    <= issue;
+      rep_read_q <= rep_read_i;
+      decode_q   <= issue_q;
       for (int w = 0; w < NumWays; w++) begin
         err_q[w].valid <= decode_q[w] && (dec_sbe[w] || dec_dbe[w]);
         err_q[w].dbe   <= dec_dbe[w];
@@ -291,89 +310,56 @@ module lgs_exact_engine
     count_dec   = 1'b0;
     drain_done  = 1'b0;
     way_freed   = 1'b0;
+    chain_start = 1'b0;
+    done_rsp    = '0;
 
-    // a stalled step is repeated in the next cycle
-    if (!stall_i) begin
-      unique case (state_q)
-        EngSweep: begin
-          if (sweep_q == IdxW'(DEPTH - 1)) state_d = EngIdle;
-        end
+    unique case (state_q)
+      EngSweep: begin
+        if (sweep_q == IdxW'(DEPTH - 1)) state_d = EngIdle;
+      end
 
-        EngIdle: begin
-          if (accept) begin
-            unique case (tbl_req_i.op)
-              TblInsert, TblDelete: state_d = EngHash;
-              TblSeed: begin
-                rsp_d.valid  = 1'b1;
-                rsp_d.status = (count_q == '0) ? StOk : StLocked;
-              end
-              default: begin
-                rsp_d.valid  = 1'b1;
-                rsp_d.status = StBadOpcode;
-              end
-            endcase
-          end else if (drain_start) begin
-            state_d = EngHash;
-          end
-        end
-
-        EngHash: begin
-          state_d = EngRead;
-        end
-
-        EngRead: begin
-          read_slot_d = cand_slot_q;
-          flow_d      = FlowCand;
-          state_d     = EngData;
-        end
-
-        EngData: begin
-          state_d = EngDecode;
-        end
-
-        EngDecode: begin
-          state_d = (flow_q == FlowCand) ? EngCheck : EngHashOpt;
-        end
-
-        EngCheck: begin
-          rsp_d.status = StOk;
-          if (drain_q) begin
-            if (|cand_bad) begin
-              drain_done = 1'b1;
-              state_d    = EngIdle;
-            end else if (!(&cand_full_q)) begin
-              first     = 1'b1;
-              first_way = empty_way;
-              step_d    = '0;
-              state_d   = EngWrite;
-            end else begin
-              start   = 1'b1;
-              state_d = EngMirror;
-            end
-          end else if (req_q.op == TblDelete) begin
-            if (stash_hit_q) begin
-              stash_clear = 1'b1;
-              count_dec   = 1'b1;
-              rsp_d.valid = 1'b1;
-              state_d     = EngIdle;
-            end else if (|key_hit) begin
-              first     = 1'b1;
-              first_way = hit_way;
-              step_d    = '0;
-              state_d   = EngWrite;
-            end else begin
+      EngIdle: begin
+        if (accept) begin
+          unique case (tbl_req_i.op)
+            TblInsert, TblDelete: state_d = EngHash;
+            TblSeed: begin
               rsp_d.valid  = 1'b1;
-              rsp_d.status = (|cand_bad) ? StEccError : StMissing;
-              state_d      = EngIdle;
+              rsp_d.status = (count_q == '0) ? StOk : StLocked;
             end
-          end else if (stash_hit_q || |key_hit) begin
-            rsp_d.valid  = 1'b1;
-            rsp_d.status = StDup;
-            state_d      = EngIdle;
-          end else if (|cand_bad) begin
-            rsp_d.valid  = 1'b1;
-            rsp_d.status = StEccError;
-            state_d      = EngIdle;
+            default: begin
+              rsp_d.valid  = 1'b1;
+              rsp_d.status = StBadOpcode;
+            end
+          endcase
+        end else if (drain_start) begin
+          state_d = EngHash;
+        end
+      end
+
+      EngHash: begin
+        state_d = EngRead;
+      end
+
+      EngRead: begin
+        read_slot_d = cand_slot_q;
+        flow_d      = FlowCand;
+        state_d     = EngData;
+      end
+
+      EngData: begin
+        state_d = EngDecode;
+      end
+
+      EngDecode: begin
+        state_d = (flow_q == FlowCand) ? EngCheck : EngHashOpt;
+      end
+
+      EngCheck: begin
+        rsp_d.status = StOk;
+        if (drain_q) begin
+          if (|cand_bad) begin
+            drain_done = 1'b1;
+            state_d    = EngIdle;
           end else if (!(&cand_full_q)) begin
             first     = 1'b1;
             first_way = empty_way;
@@ -383,64 +369,109 @@ module lgs_exact_engine
             start   = 1'b1;
             state_d = EngMirror;
           end
-        end
-
-        EngHashOpt: begin
-          if (|opt_bad) begin
-            rsp_d.valid  = !drain_q;
-            rsp_d.status = StEccError;
-            drain_done   = drain_q;
-            state_d      = EngIdle;
+        end else if (req_q.op == TblDelete) begin
+          if (stash_hit_q) begin
+            stash_clear = 1'b1;
+            count_dec   = 1'b1;
+            rsp_d.valid = 1'b1;
+            state_d     = EngIdle;
+          end else if (|key_hit) begin
+            first     = 1'b1;
+            first_way = hit_way;
+            step_d    = '0;
+            state_d   = EngWrite;
           end else begin
-            state_d = EngMirror;
-          end
-        end
-
-        EngMirror: begin
-          state_d = EngChoose;
-        end
-
-        EngChoose: begin
-          if (found) begin
-            step_d  = level;
-            state_d = EngWrite;
-          end else if (dead) begin
-            rsp_d.valid  = !drain_q;
-            rsp_d.status = stash_free ? StOk : StFull;
-            stash_set    = stash_free && !drain_q;
-            count_inc    = stash_free && !drain_q;
-            drain_done   = drain_q;
+            rsp_d.valid  = 1'b1;
+            rsp_d.status = (|cand_bad) ? StEccError : StMissing;
             state_d      = EngIdle;
-          end else begin
-            read_slot_d = next_slot;
-            flow_d      = FlowWalk;
-            state_d     = EngData;
           end
+        end else if (stash_hit_q || |key_hit) begin
+          rsp_d.valid  = 1'b1;
+          rsp_d.status = StDup;
+          state_d      = EngIdle;
+        end else if (|cand_bad) begin
+          rsp_d.valid  = 1'b1;
+          rsp_d.status = StEccError;
+          state_d      = EngIdle;
+        end else if (!(&cand_full_q)) begin
+          first     = 1'b1;
+          first_way = empty_way;
+          step_d    = '0;
+          state_d   = EngWrite;
+        end else begin
+          start   = 1'b1;
+          state_d = EngMirror;
         end
+      end
 
-        EngWrite: begin
-          step_d = step_q - 1'b1;
-          if (step_q == '0) begin
-            state_d = EngIdle;
-            if (drain_q) begin
-              drain_done = 1'b1;
+      EngHashOpt: begin
+        if (|opt_bad) begin
+          rsp_d.valid  = !drain_q;
+          rsp_d.status = StEccError;
+          drain_done   = drain_q;
+          state_d      = EngIdle;
+        end else begin
+          state_d = EngMirror;
+        end
+      end
+
+      EngMirror: begin
+        state_d = EngChoose;
+      end
+
+      EngChoose: begin
+        if (found) begin
+          step_d  = level;
+          state_d = EngWrite;
+        end else if (dead) begin
+          rsp_d.valid  = !drain_q;
+          rsp_d.status = stash_free ? StOk : StFull;
+          stash_set    = stash_free && !drain_q;
+          count_inc    = stash_free && !drain_q;
+          drain_done   = drain_q;
+          state_d      = EngIdle;
+        end else begin
+          read_slot_d = next_slot;
+          flow_d      = FlowWalk;
+          state_d     = EngData;
+        end
+      end
+
+      EngWrite: begin
+        step_d = step_q - 1'b1;
+        if (step_q == '0) begin
+          state_d = EngIdle;
+          if (drain_q) begin
+            drain_done = 1'b1;
+          end else begin
+            done_rsp.valid  = 1'b1;
+            done_rsp.status = StOk;
+            done_rsp.moves  = (req_q.op == TblInsert) ? moves : '0;
+            count_inc       = req_q.op == TblInsert;
+            count_dec       = req_q.op == TblDelete;
+            way_freed       = req_q.op == TblDelete;
+            if (chain_ok) begin
+              chain_start = 1'b1;
+              state_d     = EngHash;
             end else begin
-              rsp_d.valid  = 1'b1;
-              rsp_d.status = StOk;
-              rsp_d.moves  = (req_q.op == TblInsert) ? moves : '0;
-              count_inc    = req_q.op == TblInsert;
-              count_dec    = req_q.op == TblDelete;
-              way_freed    = req_q.op == TblDelete;
+              rsp_d = done_rsp;
             end
           end
         end
+      end
 
-        default: state_d = EngIdle;
-      endcase
+      default: state_d = EngIdle;
+    endcase
+
+    // the insert that a drain is chained to is answered when the drain ends
+    chain_end = chain_q && drain_done;
+    if (chain_end) begin
+      rsp_d = chain_rsp_q;
     end
 
     // a drain gives way to a request until its first write
-    drain_abort = drain_q && tbl_req_valid_i && state_q != EngIdle && state_q != EngWrite;
+    drain_abort = drain_q && !chain_q && tbl_req_valid_i && state_q != EngIdle &&
+        state_q != EngWrite;
     if (drain_abort) begin
       state_d    = EngIdle;
       first      = 1'b0;
@@ -477,8 +508,48 @@ module lgs_exact_engine
       req_q.key    <= stash_o[drain_idx].key;
       req_q.action <= stash_o[drain_idx].action;
       req_q.data   <= stash_o[drain_idx].data;
+    end else if (chain_start) begin
+      req_q.op     <= TblInsert;
+      req_q.key    <= stash_o[chain_idx].key;
+      req_q.action <= stash_o[chain_idx].action;
+      req_q.data   <= stash_o[chain_idx].data;
     end
     read_slot_q <= read_slot_d;
+    if (chain_start) begin
+      chain_rsp_q <= done_rsp;
+    end
+  end
+
+  // chained drains
+  // an insert that still has levels to spare gives one stash key another
+  // search before it is answered, so that the stash keeps draining while
+  // commands arrive back to back; the keys take turns
+  assign chain_ok = req_q.op == TblInsert && stash_valid != '0 && moves < MovesW'(ChainLevels);
+
+  always_comb begin
+    chain_idx = '0;
+    for (int s = 2 * StashEntries - 1; s >= 0; s--) begin
+      if (stash_valid[s%StashEntries] && (s >= StashEntries || StashIdxW'(s) >= chain_ptr_q)) begin
+        chain_idx = StashIdxW'(s % StashEntries);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_q     <= 1'b0;
+      chain_ptr_q <= '0;
+      limit_q     <= MovesW'(MaxMoves);
+    end else begin
+      if (chain_start) begin
+        chain_q     <= 1'b1;
+        chain_ptr_q <= chain_idx + 1'b1;
+        limit_q     <= MovesW'(ChainLevels) - moves;
+      end else if (state_q == EngIdle) begin
+        chain_q <= 1'b0;
+        limit_q <= MovesW'(MaxMoves);
+      end
+    end
   end
 
   // drain bookkeeping
@@ -492,7 +563,7 @@ module lgs_exact_engine
     end else begin
       if (accept) begin
         drain_q <= 1'b0;
-      end else if (drain_start) begin
+      end else if (drain_start || chain_start) begin
         drain_q <= 1'b1;
       end
       drain_clear_q <= drain_done && state_q == EngWrite;
@@ -522,7 +593,8 @@ module lgs_exact_engine
       .cand_slot_i  (cand_slot_q),
       .hash_i       (state_q == EngHashOpt && !(|opt_bad)),
       .mirror_step_i(state_q == EngMirror),
-      .choose_i     (state_q == EngChoose && !stall_i),
+      .choose_i     (state_q == EngChoose),
+      .limit_i      (limit_q),
       .opt_valid_o  (opt_valid),
       .found_o      (found),
       .dead_o       (dead),
@@ -569,7 +641,7 @@ module lgs_exact_engine
       // the path is written from its empty end, so a moved key is in its new
       // slot before the next write reuses its old one
       EngWrite: begin
-        mirror_we                  = !stall_i;
+        mirror_we                  = 1'b1;
         b_req_o[path_way[step_q]]  = 1'b1;
         b_we_o[path_way[step_q]]   = 1'b1;
         b_addr_o[path_way[step_q]] = path_slot[step_q];
@@ -606,6 +678,13 @@ module lgs_exact_engine
     end
   end
 
+  for (genvar s = 0; s < StashEntries; s++) begin : g_stash_valid
+    assign stash_valid[s] = stash_o[s].valid;
+  end
+
+  assign rep_entry_o     = dec_entry;
+  assign rep_sbe_o       = dec_sbe;
+  assign rep_dbe_o       = dec_dbe;
   assign tbl_req_ready_o = state_q == EngIdle;
   assign tbl_rsp_o       = rsp_q;
   assign err_o           = err_q;
@@ -639,13 +718,18 @@ module lgs_exact_engine
   `LGS_COVER(StashInsert_C, state_q == EngChoose && dead && stash_free, clk_i, !rst_ni)
   `LGS_COVER(Full_C, tbl_rsp_o.valid && tbl_rsp_o.status == StFull, clk_i, !rst_ni)
   `LGS_COVER(VictimEcc_C, state_q == EngHashOpt && |opt_bad, clk_i, !rst_ni)
-  `LGS_ASSERT(StallOnPortB_A, stall_i |-> b_req_o != '0, clk_i, !rst_ni)
   `LGS_ASSERT(DrainUnique_A, state_q == EngCheck && drain_q |-> key_hit == '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(DrainClearSet_A, drain_clear_q && (stash_set || stash_clear), clk_i, !rst_ni)
 
   `LGS_COVER(DrainPath_C, drain_clear_q && moves != '0, clk_i, !rst_ni)
   `LGS_COVER(DrainAbort_C, drain_abort, clk_i, !rst_ni)
   `LGS_COVER(DrainDead_C, drain_q && state_q == EngChoose && dead, clk_i, !rst_ni)
-  `LGS_COVER(EngineStall_C, stall_i, clk_i, !rst_ni)
+  `LGS_COVER(ChainDrain_C, chain_q && drain_clear_q, clk_i, !rst_ni)
+  `LGS_COVER(ChainDead_C, chain_end && state_q == EngChoose, clk_i, !rst_ni)
+  `LGS_ASSERT(ChainLimit_A, chain_q && state_q == EngChoose |-> level <= limit_q, clk_i, !rst_ni)
+  `LGS_ASSERT(ChainAnswer_A, chain_q && state_q != EngIdle && !chain_end |-> !rsp_d.valid, clk_i,
+              !rst_ni)
+  `LGS_ASSERT_NEVER(RepairBesideEngine_A, (issue & rep_read_i) != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ChainNested_A, chain_start && (drain_q || chain_q), clk_i, !rst_ni)
 
 endmodule

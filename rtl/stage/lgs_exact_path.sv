@@ -25,6 +25,7 @@ module lgs_exact_path
     input  logic                         hash_i,
     input  logic                         mirror_step_i,
     input  logic                         choose_i,
+    input  logic [ MovesW-1:0]           limit_i,
     output logic [NumWays-1:0]           opt_valid_o,
     output logic                         found_o,
     output logic                         dead_o,
@@ -159,7 +160,7 @@ module lgs_exact_path
     end
   end
 
-  assign dead_o = !found_o && (level_q == MovesW'(MaxMoves) || eligible == '0);
+  assign dead_o = !found_o && (level_q >= limit_i || eligible == '0);
 
   always_comb begin
     for (int w = 0; w < NumWays; w++) begin
@@ -247,6 +248,7 @@ module lgs_exact_path
   `LGS_ASSERT(PathLinked_A, exec_i |-> path_linked, clk_i, !rst_ni)
   `LGS_ASSERT(PathMoves_A, moves_q <= MovesW'(MaxMoves), clk_i, !rst_ni)
   `LGS_ASSERT(PathLevel_A, level_q <= MovesW'(MaxMoves), clk_i, !rst_ni)
+  `LGS_ASSERT(PathLimit_A, limit_i >= MovesW'(1) && limit_i <= MovesW'(MaxMoves), clk_i, !rst_ni)
   `LGS_ASSERT(PathUsed_A, exec_i |-> path_used_q[moves_q], clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(PathSteps_A, (start_i || first_i) && (hash_i || mirror_step_i || choose_i),
                     clk_i, !rst_ni)

@@ -16,6 +16,12 @@ package lgs_exact_pkg;
   // widest slot index, used in ecc event indices
   localparam int unsigned MaxSlotW = 12;
 
+  // scrub corrections that lose port b are marked per group of 16 slots
+  localparam int unsigned FixGroupW = 4;
+
+  // a drain chained to an insert searches at most this many levels in total
+  localparam int unsigned ChainLevels = MaxMoves - 1;
+
   typedef struct packed {
     logic                   valid;
     logic [ExactKeyW-1:0]   key;

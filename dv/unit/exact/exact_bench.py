@@ -25,6 +25,8 @@ CLK_NS = 2
 STAGE = 5
 EVT_W = 21
 EVT_PORTS = 2 * NUM_WAYS
+# a repair write is reported this many cycles after it
+REPAIR_EVENT_DEPTH = 3
 INSERT_BOUND = 64
 RSP_WATCHDOG = 200
 LATENCY = 4
@@ -32,7 +34,8 @@ ENG_IDLE = 1
 ENG_WRITE = 10
 QUIET_WATCHDOG = 4000
 
-Pending = collections.namedtuple("Pending", "cycle key hit action data dbe check")
+# after: the result once the insert in progress on the same key has taken effect
+Pending = collections.namedtuple("Pending", "cycle key hit action data dbe check after")
 
 
 class Request:
@@ -43,11 +46,11 @@ class Request:
         self.data = data
         self.present = None
         self.accepted = None
+        self.stash_busy = False
         self.done = Event()
         self.status = None
         self.moves = None
         self.latency = None
-        self.stalls = 0
 
 
 class ExactBench:
@@ -63,6 +66,9 @@ class ExactBench:
         self.directed = None
         self.focus = []
         self.focus_rate = 0.8
+        # follow the stash contents with the focus list
+        self.focus_stash = False
+        self.stash_seen = set()
         self.presented = collections.Counter()
         self.lookups = collections.deque()
         self.lookup_count = 0
@@ -72,8 +78,13 @@ class ExactBench:
         self.scrub = None
         self.scrub_every = 0
         self.scrub_next = None
-        self.stalls = 0
+        self.deferred = 0
+        self.repaired = 0
+        self.watch_writes = False
+        self.engine_writes = {}
         self.events = []
+        self.repair_events = []
+        self.idx_bits = (self.depth - 1).bit_length()
         self.hot = []
         self.recent = collections.deque(maxlen=4)
         self.max_latency = 0
@@ -190,10 +201,28 @@ class ExactBench:
                 if port % NUM_WAYS != (evt >> 12) & 3:
                     self.errors.append(f"cycle {self.cycle}: event of way {(evt >> 12) & 3} on port {port}")
 
-        if int(d.u_fix.stall_o.value):
-            self.stalls += 1
-            if self.cur is not None and self.cur.accepted is not None:
-                self.cur.stalls += 1
+        # corrections that met the engine on port b, and their repairs
+        defer = int(d.u_fix.defer.value)
+        if defer:
+            self.deferred += bin(defer).count("1")
+        repair = int(d.u_fix.rep_write.value)
+        if repair:
+            self.repaired += bin(repair).count("1")
+        reported = int(d.u_fix.rep_evt_q.value) >> (NUM_WAYS * (REPAIR_EVENT_DEPTH - 1))
+        if reported:
+            slots = int(d.u_fix.rep_evt_slot_q.value) >> (NUM_WAYS * self.idx_bits * (REPAIR_EVENT_DEPTH - 1))
+            for w in range(NUM_WAYS):
+                if (reported >> w) & 1:
+                    self.repair_events.append((w, (slots >> (self.idx_bits * w)) & (self.depth - 1)))
+        if self.watch_writes:
+            writes = int(d.eng_req.value) & int(d.eng_we.value)
+            if writes:
+                addr = int(d.eng_addr.value)
+                bits = (self.depth - 1).bit_length()
+                for w in range(NUM_WAYS):
+                    if (writes >> w) & 1:
+                        slot = (addr >> (bits * w)) & (self.depth - 1)
+                        self.engine_writes.setdefault((w, slot), self.cycle)
 
         self._track_moves()
 
@@ -218,9 +247,8 @@ class ExactBench:
             self.latencies[latency] += 1
             if status == 0:
                 self.moves[moves] += 1
-        # a cycle in which a scrub correction holds the engine adds one cycle
-        service = self.cycle - req.accepted - req.stalls
-        if not self._service_ok(req.op, status, moves, service):
+        service = self.cycle - req.accepted
+        if not self._service_ok(req.op, status, moves, service, req.stash_busy):
             self.errors.append(
                 f"cycle {self.cycle}: op {req.op} status {status} moves {moves} took {service} cycles")
         self.model.apply(req.op, req.key, req.action, req.data, status)
@@ -231,8 +259,12 @@ class ExactBench:
         req.done.set()
 
     @staticmethod
-    def _service_ok(op, status, moves, service):
-        """Response times after acceptance, from the latency table of the format document."""
+    def _service_ok(op, status, moves, service, stash_busy):
+        """Response times after acceptance, from the latency table of the format document.
+
+        An insert that finds keys in the stash may search for one of them before it answers,
+        and then takes at most as long as an insert with the most moves.
+        """
         if op not in (0, 1):
             return service == 1
         if status in (ST_DUP, ST_MISSING):
@@ -241,6 +273,8 @@ class ExactBench:
             return service in (6, 7)
         if status == ST_ECC_ERROR:
             return service == 6 or service <= 41
+        if status == ST_OK and stash_busy:
+            return (7 if moves == 0 else 4 + 6 * moves) <= service <= 4 + 6 * MAX_MOVES
         if status == ST_OK and moves:
             return service == 4 + 6 * moves
         if status == ST_OK:
@@ -254,6 +288,8 @@ class ExactBench:
         if not exp.check:
             return
         got = (int(d.res_hit_o.value), int(d.res_dbe_o.value))
+        if exp.after is not None and got == (exp.after[0], exp.after[3]):
+            exp = exp._replace(hit=exp.after[0], action=exp.after[1], data=exp.after[2])
         if got != (exp.hit, exp.dbe):
             self.errors.append(
                 f"cycle {exp.cycle}: lookup {exp.key:#x} hit/dbe {got}, expected {(exp.hit, exp.dbe)}")
@@ -303,6 +339,7 @@ class ExactBench:
         d.tbl_req_valid_i.value = 1
         if int(d.tbl_req_ready_o.value):
             req.accepted = self.cycle
+            req.stash_busy = int(self.dut.u_engine.u_stash.valid_q.value) != 0
 
     def _drive_scrub(self):
         """A scrub slot takes the cycle of a lookup, as in the stage."""
@@ -326,6 +363,9 @@ class ExactBench:
         if self.hot and r < 0.5:
             self.hot_lookups += 1
             return self.rng.choice(self.hot)
+        if self.focus_stash and self.cycle % 8 == 0:
+            self.focus = [e["key"] for e in self.stash()]
+            self.stash_seen.update(self.focus)
         focus = [k for k in self.focus if k in keys]
         if focus and r < self.focus_rate:
             return self.rng.choice(focus)
@@ -338,9 +378,9 @@ class ExactBench:
         return self.rng.getrandbits(128)
 
     def key_list(self):
-        if getattr(self, "_key_cache_n", -1) != len(self.model.keys):
+        if getattr(self, "_key_cache_version", -1) != self.model.version:
             self._key_cache = list(self.model.keys)
-            self._key_cache_n = len(self.model.keys)
+            self._key_cache_version = self.model.version
         return self._key_cache
 
     def expected(self, key):
@@ -378,9 +418,18 @@ class ExactBench:
         d.lkp_crc_a_i.value = crc_a
         d.lkp_crc_b_i.value = crc_b
         hit, action, data, dbe = self.expected(key)
-        self.lookups.append(Pending(self.cycle, key, hit, action, data, dbe, check))
+        self.lookups.append(Pending(self.cycle, key, hit, action, data, dbe, check, self._after(key)))
         self.lookup_count += 1
         self.presented[key] += 1
+
+    def _after(self, key):
+        """An insert with a drain chained to it installs its key before it answers."""
+        req = self.cur
+        if req is None or req.accepted is None or req.key != key or self.corrupt:
+            return None
+        if req.op == 0 and req.stash_busy and key not in self.model.keys:
+            return 1, req.action, req.data, 0
+        return None
 
     async def lookup_once(self, key):
         """One lookup with the random stream stopped; returns (hit, dbe, action, data, events)."""
@@ -474,6 +523,18 @@ class ExactBench:
     def drain_pending(self):
         eng = self.dut.u_engine
         return int(eng.drain_try_q.value) & int(eng.u_stash.valid_q.value)
+
+    def fix_busy(self):
+        fix = self.dut.u_fix
+        return any(int(sig.value) for sig in (fix.pend_q, fix.scan_q, fix.rd_q, fix.cap_q, fix.wr_q, fix.rep_evt_q))
+
+    async def repaired_all(self):
+        """Wait until every scrub correction that met the engine has been made."""
+        for _ in range(QUIET_WATCHDOG):
+            if not self.fix_busy():
+                return
+            await FallingEdge(self.dut.clk_i)
+        raise AssertionError("scrub corrections still pending after the watchdog")
 
     async def quiet(self):
         """Wait until the engine is idle with no stash drain left to try."""

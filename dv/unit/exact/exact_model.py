@@ -97,6 +97,7 @@ class ExactModel:
         self.seed_a = 0
         self.seed_b = 0
         self.keys = {}
+        self.version = getattr(self, "version", 0) + 1
 
     def slots(self, key):
         return slots(key, self.depth, self.seed_a, self.seed_b)
@@ -126,6 +127,7 @@ class ExactModel:
     def apply(self, op, key, action, data, status):
         if status != ST_OK:
             return
+        self.version += 1
         if op == TBL_INSERT:
             self.keys[key] = (action, data)
         elif op == TBL_DELETE:

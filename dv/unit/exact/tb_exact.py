@@ -3,6 +3,7 @@
 import collections
 import os
 import random
+import statistics
 
 import cocotb
 
@@ -597,17 +598,17 @@ async def ecc_event_ports(dut):
     assert not events, events
 
 
-async def scrub_pass_with_inserts(bench, rng, planted, passes):
-    """Scrub slots in every cycle for whole passes, with table commands back to back."""
+async def scrub_pass_with_commands(bench, rng, insert_share):
+    """Scrub slots in every cycle for one pass, with table commands back to back."""
     start = bench.cycle
     bench.scrub_next = rng.randrange(1 << 14)
-    installed = [k for k in bench.key_list()]
+    installed = list(bench.key_list())
     rng.shuffle(installed)
     ops = 0
-    while bench.cycle - start < passes * DEPTH + 8:
+    while bench.cycle - start < DEPTH + 8:
         batch = []
         for _ in range(16):
-            if installed and rng.random() < 0.5:
+            if installed and rng.random() >= insert_share:
                 batch.append(bench.op(1, installed.pop()))
             else:
                 batch.append(bench.op(0, rng.getrandbits(128), *rand_action(rng)))
@@ -621,39 +622,95 @@ async def scrub_pass_with_inserts(bench, rng, planted, passes):
     return ops
 
 
-@cocotb.test(timeout_time=400, timeout_unit="ms")
+@cocotb.test(timeout_time=800, timeout_unit="ms")
 async def scrub_every_cycle(dut):
-    """Scrub slots in every cycle beside back-to-back commands correct every planted error."""
+    """Scrub slots in every cycle over a damaged way and damaged runs, beside inserts with moves."""
     bench = await bench_up(dut, 10)
     rng = random.Random(SEED + 10)
-    await fill(bench, (TABLE * 3) // 4, rng)
+    await fill(bench, (TABLE * 9) // 10, rng)
     bench.lookups_on = False
     await bench.drain()
+    bench.max_latency = 0
+    moved = moved_inserts(bench)
+    rounds = max(2, 4096 // TABLE)
+    for damaged_way in range(rounds):
+        # every word of one way, and the same run of neighbouring slots in the
+        # other ways, so that corrections arrive in every way in every cycle of
+        # an eighth of the pass
+        planted = {(damaged_way, s) for s in range(DEPTH)}
+        run = rng.randrange(DEPTH - DEPTH // 8)
+        for w in range(NUM_WAYS):
+            planted |= {(w, s) for s in range(run, run + DEPTH // 8)}
+            planted |= {(w, s) for s in rng.sample(range(DEPTH), DEPTH // 32)}
+        for w, s in sorted(planted):
+            await bench.flip(w, s, [rng.randrange(CODE_W)])
+        first_event = len(bench.events)
+        first_repair = len(bench.repair_events)
+        deferred = bench.deferred
+        bench.engine_writes = {}
+        bench.watch_writes = True
 
-    # scattered errors in every way, and a run of neighbouring slots per way
-    # whose corrections arrive in consecutive cycles
-    planted = set()
-    for w in range(NUM_WAYS):
-        planted |= {(w, s) for s in rng.sample(range(DEPTH), 12)}
-        run = rng.randrange(DEPTH - 8)
-        planted |= {(w, s) for s in range(run, run + 8)}
-    for w, s in sorted(planted):
-        await bench.flip(w, s, [rng.randrange(CODE_W)])
-    first_event = len(bench.events)
-    stalls = bench.stalls
+        ops = await scrub_pass_with_commands(bench, rng, 0.7)
+        await bench.repaired_all()
+        bench.watch_writes = False
+        bench.check()
+        await bench.check_structure()
 
-    ops = await scrub_pass_with_inserts(bench, rng, planted, 1)
-    bench.check()
-    await bench.check_structure()
-    left = [(w, s) for w in range(NUM_WAYS) for s in range(DEPTH) if not is_codeword(bench.mem_read(w, s))]
-    assert not left, f"{len(left)} words still damaged: {left[:8]}"
-    scrub_events = [e for e in bench.events[first_event:] if e[4] < NUM_WAYS]
-    assert all(e[1] == 0 and ((e[3] >> 12) & 3, e[3] & 0xFFF) in planted for e in scrub_events)
-    dut._log.info(
-        "%d planted errors, %d commands in one pass, %d scrub events, %d engine stalls, "
-        "max insert latency %d cycles", len(planted), ops, len(scrub_events),
-        bench.stalls - stalls, bench.max_latency)
-    assert bench.max_latency <= 64
+        # every planted error corrected, and counted unless the engine rewrote the word
+        left = [(w, s) for w in range(NUM_WAYS) for s in range(DEPTH)
+                if not is_codeword(bench.mem_read(w, s))]
+        assert not left, f"{len(left)} words still damaged: {left[:8]}"
+        events = bench.events[first_event:]
+        seen = {((e[3] >> 12) & 3, e[3] & 0xFFF) for e in events}
+        assert all(e[1] == 0 for e in events), "double-bit event from single-bit damage"
+        assert seen <= planted, f"events at {sorted(seen - planted)[:8]}"
+        uncounted = sorted(planted - seen - set(bench.engine_writes))
+        assert not uncounted, f"{len(uncounted)} planted errors without an event: {uncounted[:8]}"
+
+        # every correction reported once, by its scrub read or, when deferred,
+        # by its repair write; the engine's own reads report apart
+        corrected = collections.Counter(
+            ((e[3] >> 12) & 3, e[3] & 0xFFF) for e in events if e[4] < NUM_WAYS)
+        corrected.update(bench.repair_events[first_repair:])
+        twice = sorted(loc for loc, n in corrected.items() if n > 1)
+        assert not twice, f"{len(twice)} corrections reported twice: {twice[:8]}"
+        missing = sorted(planted - set(corrected) - set(bench.engine_writes))
+        assert not missing, f"{len(missing)} corrections not reported: {missing[:8]}"
+        assert set(corrected) <= planted
+        dut._log.info(
+            "%d planted errors, %d commands in one pass, %d events, %d corrections met the "
+            "engine, %d words rewritten by the engine, max insert latency %d cycles",
+            len(planted), ops, len(events), bench.deferred - deferred,
+            len(planted & set(bench.engine_writes)), bench.max_latency)
+        assert bench.deferred > deferred, "no correction met an engine access"
+    assert moved_inserts(bench) > moved, "no insert moved a key"
+    assert bench.repaired > 0
+    assert bench.max_latency <= 64, f"an insert took {bench.max_latency} cycles"
+
+
+async def insert_to_full(bench, rng):
+    """Insert fresh random keys up to the first FULL, and return the load before it."""
+    while True:
+        req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
+        if req.status == ST_FULL:
+            return len(bench.model.keys)
+        assert req.status == ST_OK
+
+
+# First FULL of fresh fills on this RTL, measured with first_full_spread: runs, mean,
+# standard deviation and lowest load, by depth. A refill after deletes must reach
+# the mean less four deviations. The refills of the same runs averaged 2.7 (depth
+# 256) and 1.1 (depth 1,024) keys below the fresh fills, with deviations of 6.6
+# and 14.7 keys.
+FRESH_FULL = {
+    256: (100, 993.2, 7.7, 965),
+    1024: (40, 3903.6, 16.0, 3859),
+}
+
+
+def full_bound():
+    _, mean, deviation, _ = FRESH_FULL[DEPTH]
+    return int(mean - 4 * deviation)
 
 
 @cocotb.test(timeout_time=600, timeout_unit="ms")
@@ -661,19 +718,12 @@ async def stash_drains(dut):
     """After deletes the stash moves back into the ways and the table refills to its load."""
     bench = await bench_up(dut, 11)
     rng = random.Random(SEED + 11)
+    bench.focus_stash = True
+    bench.focus_rate = 0.7
 
-    async def fill_to_full():
-        while True:
-            req = await bench.insert(rng.getrandbits(128), *rand_action(rng))
-            if req.status == ST_FULL:
-                return len(bench.model.keys)
-            assert req.status == ST_OK
-
-    full_load = await fill_to_full()
+    full_load = await insert_to_full(bench, rng)
     assert len(bench.stash()) == STASH_ENTRIES
     held = [e["key"] for e in bench.stash()]
-    bench.focus = list(held)
-    bench.focus_rate = 0.7
 
     # delete a quarter, keeping the stash keys
     keys = [k for k in bench.key_list() if k not in held]
@@ -691,16 +741,21 @@ async def stash_drains(dut):
     assert not left, f"{len(left)} keys still in the stash"
     assert min(seen.values()) > 0
 
-    # refill to the first FULL again
-    bench.focus = []
-    refill_load = await fill_to_full()
+    # refill to the first FULL again, looking up the keys of the stash as it changes
+    looked = collections.Counter(bench.presented)
+    bench.stash_seen = set()
+    refill_load = await insert_to_full(bench, rng)
     await bench.cycles(10)
     bench.check()
     await bench.check_structure()
-    dut._log.info("first FULL at %d keys, after the refill at %d keys, %d lookups",
-                  full_load, refill_load, bench.lookup_count)
-    # the first FULL of a random fill varies by about one percent of the slots
-    assert refill_load >= full_load - TABLE // 50, f"refill stopped at {refill_load} keys"
+    passed = [k for k in bench.stash_seen if bench.presented[k] == looked[k]]
+    dut._log.info("%d keys went through the stash during the refill", len(bench.stash_seen))
+    assert bench.stash_seen and not passed, f"{len(passed)} stash keys never looked up"
+    bound = full_bound()
+    dut._log.info("first FULL at %d keys, after the refill at %d keys (bound %d), %d lookups",
+                  full_load, refill_load, bound, bench.lookup_count)
+    assert full_load >= bound, f"first FULL at {full_load} keys"
+    assert refill_load >= bound, f"refill stopped at {refill_load} keys, bound {bound}"
     assert len(bench.stash()) == STASH_ENTRIES
     assert not set(held) & {e["key"] for e in bench.stash()}, "an old stash key came back"
 
@@ -757,3 +812,47 @@ async def drain_double_error(dut):
     await bench.cycles(10)
     bench.check()
     await bench.check_structure()
+
+
+
+SPREAD_RUNS = int(os.environ.get("EXACT_SPREAD_RUNS", "0"))
+
+
+@cocotb.test(timeout_time=100000, timeout_unit="ms", skip=SPREAD_RUNS == 0)
+async def first_full_spread(dut):
+    """First FULL of fresh fills and of refills after deleting a quarter, over many seeds.
+
+    It gives the figures of FRESH_FULL and runs when EXACT_SPREAD_RUNS is set.
+    """
+    bench = await bench_up(dut, 13)
+    bench.lookups_on = False
+    results = []
+    for run in range(SPREAD_RUNS):
+        rng = random.Random(SEED * 1000 + run)
+        if run:
+            await bench.reset()
+            bench.lookups_on = False
+        full_load = await insert_to_full(bench, rng)
+        held = [e["key"] for e in bench.stash()]
+        keys = [k for k in bench.key_list() if k not in held]
+        rng.shuffle(keys)
+        for key in keys[: full_load // 4]:
+            req = await bench.delete(key)
+            assert req.status == ST_OK
+        await bench.quiet()
+        assert not bench.stash(), "stash keys left after the deletes"
+        refill_load = await insert_to_full(bench, rng)
+        results.append((full_load, refill_load))
+        dut._log.info("run %d: first FULL %d, refill %d", run, full_load, refill_load)
+    bench.check()
+    fresh = [r[0] for r in results]
+    refill = [r[1] for r in results]
+    for name, loads in (("fresh", fresh), ("refill", refill)):
+        dut._log.info("%s: runs %d, mean %.1f, deviation %.1f, lowest %d, highest %d", name,
+                      len(loads), statistics.mean(loads), statistics.pstdev(loads), min(loads),
+                      max(loads))
+    differences = [b - a for a, b in results]
+    dut._log.info("refill less fresh: mean %.1f, deviation %.1f, lowest %d",
+                  statistics.mean(differences), statistics.pstdev(differences), min(differences))
+    if FRESH_FULL[DEPTH] is not None:
+        assert min(refill) >= full_bound(), f"a refill below {full_bound()}: {sorted(refill)[:4]}"
