@@ -123,10 +123,26 @@ is set in the allow vector. Its data arrives with ``rvalid`` exactly two cycles
 later. A taken read is never refused or repeated, and a request that is not
 taken can be withdrawn or changed. The allow vectors come from registers.
 They never share a bank, and they never contain the bank that the ingress
-writes in that cycle. They are chosen on the assumption that a reader whose
-read was taken wants the next word and that any other reader wants the same
-word again. When both readers want one bank they take turns on it, and a bank
-that neither wants is offered to a reader that has none.
+writes in that cycle.
+
+The payload reader is expected to want the bank of the next word after a taken
+read and the bank of the same word after a refused one. Its allow vector holds
+that bank unless the ingress writes it. The window fetch is allowed every bank
+that is neither written nor expected by the payload reader, which is both
+banks while the payload reader is idle. Because the ingress never writes one
+bank in two consecutive cycles, the payload reader has the following bound, and
+the egress lane sizes the start of a frame on it:
+
+* A request into the expected bank is refused at most once in a row.
+* Any other request, such as the first one after an idle cycle, is refused at
+  most twice in a row.
+* While a frame is read word by word, a read is taken at least every other
+  cycle.
+
+The window fetch waits only for a written bank and for the bank that the
+payload reader is expected to want. Its first read of a frame is therefore
+taken at once when the payload reader was idle in the previous cycle and the
+ingress does not write that bank, whatever the bank of the frame.
 
 Egress streams
 ~~~~~~~~~~~~~~

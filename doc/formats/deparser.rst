@@ -183,15 +183,20 @@ contiguous from byte 0. A lane holds one frame per credit, so its entry and
 header row memories have 64 rows in a build of up to eight stages and 128 rows
 above. A lane whose ``tx_tready_i`` is low stops only its own frames.
 
-The latency below is fixed up to the header row write. After it, a lane starts
-a frame as soon as its header row has been read and the first 256 payload bytes
-(or the whole payload, if shorter) have arrived from the port buffer, so the
-last two figures grow when the buffer refuses payload reads.
+A lane starts a frame once its header row has been read and the first three
+32-byte halves of its payload (or the whole payload, if shorter) have arrived
+from the port buffer. Within the refusal bound of the port buffer (see `Port
+buffer reads`_) the reads that follow keep pace with the stream, so a frame has
+no idle cycle inside it unless ``tx_tready_i`` is low. A header row is held
+until the third cycle after its write, which is late enough for the payload
+reads of an idle lane to deliver their start even after the longest refusals.
+The latency of an idle lane is therefore fixed, whatever the buffer banks of the
+frame and the traffic of the window fetch.
 
 =================================================  ========
 Path                                               Cycles
 =================================================  ========
 ``slot_i`` to header row write                     11
-header row read to first egress beat, idle lane    3 to 5
-``slot_i`` to first egress beat, idle lane         15 to 17
+header row read to first egress beat, idle lane    4
+``slot_i`` to first egress beat, idle lane         16
 =================================================  ========

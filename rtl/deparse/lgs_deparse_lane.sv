@@ -39,9 +39,11 @@ module lgs_deparse_lane
   localparam int unsigned HalfDepth = 16;
   localparam int unsigned HalfPtrW = $clog2(HalfDepth);
   localparam int unsigned HalfCountW = HalfPtrW + 1;
-  // a frame starts with 256 payload bytes at hand, so refused reads do not
-  // open a gap inside it
-  localparam int unsigned StartHalves = 8;
+  // The port buffer refuses a payload read at most twice in a row, and at most
+  // once when the read was expected, so after the first word a read is taken
+  // at least every other cycle, which is the rate of the stream. Three halves
+  // at hand then carry a frame over the read latency without a gap.
+  localparam int unsigned StartHalves = 3;
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned RowW = $clog2(HDR_ROWS);
   localparam int unsigned CountW = RowW + 1;
@@ -228,6 +230,8 @@ module lgs_deparse_lane
   // The next row waits in the ram output register, which holds between reads,
   // and is copied when its frame starts.
   logic                              staged_q;
+  logic             [           1:0] row_written_q;
+  logic                              row_fresh;
   logic                              active_q;
   lgs_stream_info_t                  act_q;
   logic             [   HdrRowW-1:0] hdr_q;
@@ -239,19 +243,25 @@ module lgs_deparse_lane
   logic                              last_q;
   logic                              payload_q;
 
-  assign row_read = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
-  assign transfer = staged_q && (!active_q || active_done);
-  assign info_pop = transfer;
+  // A row written two cycles ago with none behind it is held one more cycle.
+  // On an idle lane the first beat then leaves ten cycles after the entry, and
+  // by then the payload reads have delivered their start even after the
+  // longest refusals, so the figure does not vary with the buffer banks.
+  assign row_fresh = row_written_q[1] && (row_count_q == '0);
+  assign row_read  = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
+  assign transfer  = staged_q && !row_fresh && (!active_q || active_done);
+  assign info_pop  = transfer;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_wr_ptr_q <= '0;
-      row_rd_ptr_q <= '0;
-      row_count_q  <= '0;
-      staged_q     <= 1'b0;
-      active_q     <= 1'b0;
-      beat_q       <= '0;
-      frames_q     <= '0;
+      row_wr_ptr_q  <= '0;
+      row_rd_ptr_q  <= '0;
+      row_count_q   <= '0;
+      row_written_q <= '0;
+      staged_q      <= 1'b0;
+      active_q      <= 1'b0;
+      beat_q        <= '0;
+      frames_q      <= '0;
     end else begin
       if (row_valid_i) begin
         row_wr_ptr_q <= row_wr_ptr_q + 1'b1;
@@ -259,7 +269,8 @@ module lgs_deparse_lane
       if (row_read) begin
         row_rd_ptr_q <= row_rd_ptr_q + 1'b1;
       end
-      row_count_q <= row_count_q + CountW'(row_valid_i) - CountW'(row_read);
+      row_count_q   <= row_count_q + CountW'(row_valid_i) - CountW'(row_read);
+      row_written_q <= {row_written_q[0], row_valid_i};
       if (row_read) begin
         staged_q <= 1'b1;
       end else if (transfer) begin

@@ -29,12 +29,10 @@ module lgs_port_in_buf
 
   logic [BufBanks-1:0]                fetch_allow_q;
   logic [BufBanks-1:0]                pay_allow_q;
+  logic [BufBanks-1:0]                pay_expect_q;
   logic [BufBanks-1:0]                fetch_allow_d;
   logic [BufBanks-1:0]                pay_allow_d;
-  logic [BufBanks-1:0]                pay_first_q;
-  logic [BufBanks-1:0]                pay_first_d;
   logic [BufBanks-1:0]                write_next;
-  logic [BufBanks-1:0]                fetch_next;
   logic [BufBanks-1:0]                pay_next;
 
   logic                               fetch_take;
@@ -59,42 +57,17 @@ module lgs_port_in_buf
   assign fetch_take = fetch_req_i && fetch_allow_q[fetch_addr_i[0]];
   assign pay_take   = pay_req_i && pay_allow_q[pay_addr_i[0]];
 
-  // Each reader is expected to want the next word after a taken read and the
-  // same word otherwise, so the banks of the next cycle are handed out on that
-  // guess. A wrong guess costs a cycle, never a read.
+  // The payload reader is expected to want the next word after a taken read
+  // and the same word after a refused one, and is given that bank unless it is
+  // written. The window fetch is given every other bank, so it never waits for
+  // an idle payload reader. An expected payload read then waits only for a
+  // write, which never hits one bank twice in a row.
   always_comb begin
-    pay_first_d   = pay_first_q;
-    fetch_allow_d = '0;
-    pay_allow_d   = '0;
     for (int unsigned b = 0; b < BufBanks; b++) begin
-      write_next[b] = wr_next_i && (wr_next_bank_i == b[0]);
-      fetch_next[b] = fetch_req_i && ((fetch_addr_i[0] ^ fetch_take) == b[0]);
-      pay_next[b]   = pay_req_i && ((pay_addr_i[0] ^ pay_take) == b[0]);
-    end
-
-    // wanted banks, the two readers alternating on a conflict
-    for (int unsigned b = 0; b < BufBanks; b++) begin
-      if (!write_next[b]) begin
-        if (fetch_next[b] && pay_next[b]) begin
-          fetch_allow_d[b] = !pay_first_q[b];
-          pay_allow_d[b]   = pay_first_q[b];
-          pay_first_d[b]   = !pay_first_q[b];
-        end else begin
-          fetch_allow_d[b] = fetch_next[b];
-          pay_allow_d[b]   = pay_next[b];
-        end
-      end
-    end
-
-    // a bank nobody wants goes to a reader that has none
-    for (int unsigned b = 0; b < BufBanks; b++) begin
-      if (!write_next[b] && !fetch_allow_d[b] && !pay_allow_d[b]) begin
-        if (fetch_allow_d == '0) begin
-          fetch_allow_d[b] = 1'b1;
-        end else begin
-          pay_allow_d[b] = 1'b1;
-        end
-      end
+      write_next[b]    = wr_next_i && (wr_next_bank_i == b[0]);
+      pay_next[b]      = pay_req_i && ((pay_addr_i[0] ^ pay_take) == b[0]);
+      pay_allow_d[b]   = pay_next[b] && !write_next[b];
+      fetch_allow_d[b] = !pay_next[b] && !write_next[b];
     end
   end
 
@@ -102,11 +75,11 @@ module lgs_port_in_buf
     if (!rst_ni) begin
       fetch_allow_q <= '0;
       pay_allow_q   <= '0;
-      pay_first_q   <= '0;
+      pay_expect_q  <= '0;
     end else begin
       fetch_allow_q <= fetch_allow_d;
       pay_allow_q   <= pay_allow_d;
-      pay_first_q   <= pay_first_d;
+      pay_expect_q  <= pay_next;
     end
   end
 
@@ -183,6 +156,10 @@ module lgs_port_in_buf
       BankOverbooked_A,
       (bank_write & fetch_read) != '0 || (bank_write & pay_read) != '0 || (fetch_read & pay_read) != '0,
       clk_i, !rst_ni)
+  `LGS_ASSERT(PayWaitsOnWrite_A,
+              pay_req_i && pay_expect_q[pay_addr_i[0]] && !pay_take |-> bank_write[pay_addr_i[0]],
+              clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WriteBackToBack_A, (bank_write & $past(bank_write)) != '0, clk_i, !rst_ni)
   `LGS_ASSERT(FetchRvalid_A, fetch_take |-> ##2 fetch_rvalid_o, clk_i, !rst_ni)
   `LGS_ASSERT(PayRvalid_A, pay_take |-> ##2 pay_rvalid_o, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(FetchTakeKnown_A, fetch_take, clk_i, !rst_ni)

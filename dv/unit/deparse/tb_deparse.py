@@ -152,10 +152,14 @@ def finish_item(item, cfg):
 
 
 class Bench:
-    def __init__(self, dut, seed, refuse=0.3, ready=(0.7, 0.7, 0.7, 0.7), idle=0.2):
+    def __init__(self, dut, seed, refuse=0.3, ready=(0.7, 0.7, 0.7, 0.7), idle=0.2,
+                 bounded=False):
         self.dut = dut
         self.rng = random.Random(seed)
         self.refuse = refuse
+        self.bounded = bounded
+        self.pay_prev = [None] * PORTS
+        self.bank_written = [[None, None] for _ in range(PORTS)]
         self.ready = list(ready)
         self.idle = idle
         self.cycle = 0
@@ -335,9 +339,14 @@ class Bench:
                 rdata |= due[0][1] << (512 * lane)
             # each bank is allowed on its own, and a request into an allowed bank is taken
             banks = sum(1 << b for b in range(2) if rng.random() >= self.refuse)
-            allow |= banks << (2 * lane)
             addr = field(pay_addr, BUF_ADDR_W * lane, BUF_ADDR_W)
-            if (pay_req >> lane) & 1 and (banks >> (addr & 1)) & 1:
+            requested = (pay_req >> lane) & 1
+            if self.bounded and requested:
+                banks = self.bounded_allow(lane, addr, banks)
+            allow |= banks << (2 * lane)
+            taken = requested and (banks >> (addr & 1)) & 1
+            self.pay_prev[lane] = (addr, taken) if requested else None
+            if taken:
                 if not self.readable(lane, addr):
                     self.errors.append(f"lane {lane} reads word {addr} outside its frames")
                 word = int.from_bytes(self.mem[lane][addr * WORD_BYTES:(addr + 1) * WORD_BYTES],
@@ -381,6 +390,21 @@ class Bench:
         dut.tx_tready_i.value = ready
         item = self.pick()
         dut.slot_i.value = self.issue(item) if item is not None else 0
+
+    def bounded_allow(self, lane, addr, banks):
+        """Refusals that the port buffer can make: a request into the bank that follows from the
+        previous cycle's request is refused only as if by a write, which never hits one bank in
+        two cycles in a row, and any other request can be refused."""
+        bank = addr & 1
+        prev = self.pay_prev[lane]
+        expected = prev is not None and (prev[0] + prev[1]) % 2 == bank
+        if (banks >> bank) & 1:
+            return banks
+        if expected and self.bank_written[lane][bank] == self.cycle - 1:
+            return banks | (1 << bank)
+        if expected:
+            self.bank_written[lane][bank] = self.cycle
+        return banks
 
     def readable(self, lane, addr):
         for ptr, words in self.allocated[lane]:
@@ -1023,17 +1047,74 @@ async def reset_mid_traffic(dut):
     assert bench.done_frames == before + count
 
 
-@cocotb.test()
-async def payload_under_refusals(dut):
-    bench = await setup(dut, 32, refuse=0.4, ready=(1.0,) * 4, idle=0.0)
+async def refusal_traffic(dut, seed, refuse, count=160, punts=0.0):
+    bench = await setup(dut, seed, refuse=refuse, ready=(1.0,) * 4, idle=0.0, bounded=True)
     rng = bench.rng
     await bench.configure(0, layout_config())
-    for n in range(160):
+    for n in range(count):
         frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp", "v4udp"]),
                             rng.choice([0, 10, 40, 100, 300, 1400]), vlans=rng.choice([0, 1]))
-        bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng, push_vlan=rng.random() < 0.3))
+        item = rewrite(parse_frame(frame, n % PORTS, rng), rng, push_vlan=rng.random() < 0.3)
+        if rng.random() < punts:
+            item.kind = SLOT_PUNT
+        bench.add(item)
     await bench.run()
+    return bench
+
+
+@cocotb.test()
+async def payload_under_refusals(dut):
+    """Payload reads refused at random within the bound of the port buffer."""
+    bench = await refusal_traffic(dut, 32, 0.4)
     assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"
+
+
+@cocotb.test()
+async def payload_at_refusal_bound(dut):
+    """Every payload read refused as often as the port buffer may, punts included, whose
+    payload starts on the first beat."""
+    bench = await refusal_traffic(dut, 34, 1.0, count=200, punts=0.3)
+    assert bench.bubbles == 0, f"{bench.bubbles} idle cycles inside frames"
+
+
+@cocotb.test()
+async def short_frames_at_line_rate(dut):
+    """A 64-byte frame every cycle over the four lanes keeps every lane at its idle latency."""
+    bench = await setup(dut, 36, refuse=0.5, ready=(1.0,) * 4, idle=0.0, bounded=True)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    for n in range(400):
+        frame = scapy_frame(rng, "v4tcp", 10)
+        bench.add(rewrite(parse_frame(frame, n % PORTS, rng), rng))
+    await bench.run()
+    figures = sorted(set(bench.latencies))
+    dut._log.info("slot to first beat at line rate: %s", figures)
+    assert bench.done_frames == 400 and len(figures) == 1, figures
+
+
+@cocotb.test()
+async def latency_under_refusals(dut):
+    """On an idle lane the first beat leaves a fixed time after the slot, whatever the refusals
+    within the bound and whatever the frame."""
+    bench = await setup(dut, 35, ready=(1.0,) * 4, idle=0.0, bounded=True)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    figures = {}
+    for refuse in (0.0, 0.5, 1.0):
+        bench.refuse = refuse
+        done = len(bench.latencies)
+        for n in range(24):
+            frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp", "v4udp"]),
+                                rng.choice([0, 10, 40, 100, 300, 1400]))
+            item = rewrite(parse_frame(frame, n % PORTS, rng), rng, push_vlan=rng.random() < 0.3)
+            if n % 3 == 0:
+                item.kind = SLOT_PUNT
+            bench.add(item)
+            await bench.run()
+            await ClockCycles(dut.clk_i, 10)
+        figures[refuse] = sorted(set(bench.latencies[done:]))
+    dut._log.info("slot to first beat by refusal rate: %s", figures)
+    assert all(f == figures[0.0] for f in figures.values()) and len(figures[0.0]) == 1, figures
 
 
 # vxlan layout: outer headers, vxlan and the inner frame in frame order

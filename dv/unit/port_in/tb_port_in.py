@@ -122,6 +122,11 @@ class Bench:
         self.read_prob = 0.7
         self.taken = {"fetch": 0, "pay": 0}
         self.same_bank = 0
+        self.refused = {"fetch": 0, "pay": 0}
+        self.pay_prev = None
+        self.pay_run = 0
+        self.pay_run_expected = False
+        self.pay_runs = {}
 
     async def start(self):
         dut = self.dut
@@ -254,10 +259,11 @@ class Bench:
                      if (allow[port] >> (addr % 2)) & 1]
             if len(taken) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
                 self.read_errors.append(f"both reads taken from one bank at cycle {cycle}")
+            written = int(dut.u_dut.u_buf.bank_write.value)
             if len(requests) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
-                written = int(dut.u_dut.u_buf.bank_write.value)
                 if (written >> (requests["fetch"][2] % 2)) & 1:
                     self.same_bank += 1
+            self.check_waits(cycle, requests, taken, written)
             for port in ("fetch", "pay"):
                 rvalid = int(getattr(dut, f"{port}_rvalid_o").value)
                 expected = [t for t in inflight[port] if t[0] == cycle]
@@ -295,6 +301,35 @@ class Bench:
                 frames.pop(0)
             pop_next = self.reading and int(dut.desc_valid_o.value) and not popped \
                 and len(frames) < MAX_FRAMES
+
+    def check_waits(self, cycle, requests, taken, written):
+        """The payload reader is refused at most twice in a row, and at most once when it asks for
+        the bank it was expected to want. The window fetch waits only for a written bank or for
+        the bank that the payload reader was expected to want."""
+        expected_bank = None
+        if self.pay_prev is not None:
+            addr, was_taken = self.pay_prev
+            expected_bank = (addr + was_taken) % 2
+        for port in requests:
+            if port not in taken:
+                self.refused[port] += 1
+        if "fetch" in requests and "fetch" not in taken:
+            bank = requests["fetch"][2] % 2
+            if not (written >> bank) & 1 and bank != expected_bank:
+                self.read_errors.append(f"fetch refused on a free bank at cycle {cycle}")
+        pay = requests.get("pay")
+        if pay is None or "pay" in taken:
+            if self.pay_run:
+                self.pay_runs[self.pay_run] = self.pay_runs.get(self.pay_run, 0) + 1
+            self.pay_run = 0
+        else:
+            if self.pay_run == 0:
+                self.pay_run_expected = pay[2] % 2 == expected_bank
+            self.pay_run += 1
+            if self.pay_run > (1 if self.pay_run_expected else 2):
+                self.read_errors.append(
+                    f"payload read refused {self.pay_run} cycles in a row at cycle {cycle}")
+        self.pay_prev = (pay[2], int("pay" in taken)) if pay is not None else None
 
     async def settle(self, cycles=400):
         await ClockCycles(self.dut.clk_i, cycles)
@@ -594,4 +629,33 @@ async def both_readers_one_bank(dut):
 async def readers_at_line_rate(dut):
     """Back-to-back ingress with window and payload reads of every frame: no frame is dropped."""
     bench, words = await run_readers(dut, 21, "window", 0.0, 300)
+    dut._log.info("reads taken %s, refused %s, payload refusal runs %s", bench.taken,
+                  bench.refused, bench.pay_runs)
     assert bench.taken["pay"] == words, (bench.taken, words)
+
+
+@cocotb.test()
+async def payload_wait_bound(dut):
+    """Rewound bad frames, back-to-back ingress and both readers in one bank: the payload reader
+    stays within its refusal bound and the window fetch waits only for writes and for it."""
+    bench = Bench(dut, 23)
+    bench.mode = "shared"
+    bench.read_prob = 1.0
+
+    async def body():
+        await bench.start()
+        rng = bench.rng
+        beats = []
+        for _ in range(500):
+            length = rng.choice([60, 64, 65, 96, 128, 129, rng.randrange(60, 1600)])
+            beats += frame_beats(rand_payload(rng, length), rng, err=rng.random() < 0.4)
+        await bench.drive(beats)
+        await bench.settle()
+        model = Model()
+        model.run(beats)
+        bench.check(model)
+
+    await with_timeout(body(), 200000 * PERIOD_NS, "ns")
+    dut._log.info("reads taken %s, refused %s, payload refusal runs %s", bench.taken,
+                  bench.refused, bench.pay_runs)
+    assert bench.pay_runs.get(1, 0) > 100 and bench.pay_runs.get(2, 0) > 10, bench.pay_runs
