@@ -5,16 +5,21 @@ import cocotb
 import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
+from scapy.layers.inet import IP, UDP
+from scapy.layers.inet6 import IPv6
+from scapy.layers.l2 import Ether
 
 import setups
-from env import mac, regs
+from common import record_result
+from env import dissect, mac, regs
 from env.backdoor import EXACT, Backdoor, decode_entry
 from env.monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_PKT
 from env.top import Env
 from env.traffic import KINDS, FrameMaker
 from lgsmodel.exact import key_for_slots
 from lgsmodel.ingress import RX_KEEP_LAST
-from tests.cases import parse_budget, vxlan_rewrite
+from tb_targets import INSERT_LIMIT, INSERT_PATH, Handshakes, timed_insert
+from tests.cases import parse_budget, vxlan_checksums, vxlan_rewrite
 
 WATCHDOG = 600000
 # AXI4-Lite writes of one descriptor, with margin
@@ -542,3 +547,442 @@ class MoveLookups:
         for cycle, key in self.moved:
             count += sum(1 for at in self.lookups.get(key, []) if abs(at - cycle) <= 1)
         return count
+
+
+STASH_ENTRIES = 8
+INSERT_BOUND = INSERT_LIMIT + INSERT_PATH
+# frames of a key taken out of the traffic have passed stage 0 after this many cycles
+QUIET_CYCLES = 400
+# idle cycles in which every marked stash key gets its drain search
+DRAIN_WAIT = 2000
+# The refill must reach the load of the first StFull less this many keys. A placement model of
+# the insert and drain rules (8 moves, 8 stash entries, 256-entry ways) put the refill between
+# 39 below and 37 above the first StFull over 2,000 random key sequences with a random link
+# choice, and within 19 of it over 300 with a breadth-first search. Without drains the refill
+# fell more than 40 below in about one run in ten.
+REFILL_MARGIN = 40
+ALTERNATE_PAIRS = 64
+LINE_RATE_GAP = 2
+LIGHT_GAP = 10
+
+
+class ExactKeys:
+    """Keys of the exact table of stage 0 by state, and the egress port expected for each frame.
+
+    Only keys that no command is about to change are sent. Live keys hit and set the egress
+    port from their action data. Deleted keys and keys never inserted miss and keep the ingress
+    port that the parser writes there, which is recorded as None.
+    """
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.used = set()
+        self.data = {}
+        self.installed = set()
+        self.live = []
+        self.live_set = set()
+        self.stash = []
+        self.deleted = []
+        self.never = [self.fresh() for _ in range(16)]
+        self.frames = {}
+        self.sent = [[] for _ in PORTS]
+        self.stash_share = 0.25
+        self.miss_share = 0.1
+        self.gap = LIGHT_GAP
+
+    def fresh(self):
+        while True:
+            key = self.rng.randbytes(16)
+            if key not in self.used:
+                self.used.add(key)
+                return key
+
+    def install(self, key):
+        self.installed.add(key)
+        self.live.append(key)
+        self.live_set.add(key)
+
+    def retire(self, victims):
+        """Take keys out of the traffic ahead of their delete."""
+        gone = set(victims)
+        self.live = [key for key in self.live if key not in gone]
+        self.live_set -= gone
+        self.stash = [key for key in self.stash if key not in gone]
+
+    def removed(self, key):
+        self.installed.discard(key)
+        self.deleted.append(key)
+
+    def frame(self, key):
+        if key not in self.frames:
+            self.frames[key] = mac.good(setups.tcp_frame_for_key(key))
+        return self.frames[key]
+
+    def pick(self):
+        draw = self.rng.random()
+        if self.stash and draw < self.stash_share:
+            key = self.rng.choice(self.stash)
+        elif self.live and draw < 1 - self.miss_share:
+            key = self.rng.choice(self.live)
+        else:
+            key = self.rng.choice(self.never + self.deleted[-64:])
+        return key, self.data[key] & 0xFF if key in self.live_set else None
+
+
+async def feed_keys(e, keys, port, stop):
+    source = e.sources[port]
+    while not stop["now"]:
+        if len(source.queue) < 2:
+            key, want = keys.pick()
+            source.send(keys.frame(key), gap=keys.gap)
+            keys.sent[port].append((key, want))
+        await FallingEdge(e.dut.clk)
+
+
+def way_places(backdoor):
+    """Every valid key in the way RAMs of stage 0, with the (way, slot) places that hold it."""
+    places = {}
+    for way in range(4):
+        array = backdoor.array(EXACT, 0, way)
+        for slot in range(backdoor.depth[EXACT]):
+            valid, key, _, _ = decode_entry(int(array[slot].value))
+            if valid:
+                places.setdefault(key.to_bytes(16, "little"), []).append((way, slot))
+    return places
+
+
+def occupied(places):
+    return {place for held in places.values() for place in held}
+
+
+def empty_candidate(backdoor, key, taken):
+    return any((way, slot) not in taken for way, slot in enumerate(backdoor.exact_slots(key)))
+
+
+def check_full(backdoor, keys, rejected):
+    """At StFull the stash holds 8 keys and every candidate slot of the rejected key is taken."""
+    places = way_places(backdoor)
+    stash = [key for key in keys.installed if key not in places]
+    assert len(stash) == STASH_ENTRIES, f"StFull with {len(stash)} keys outside the ways"
+    assert not empty_candidate(backdoor, rejected, occupied(places)), "StFull with an empty candidate slot"
+    return stash
+
+
+def check_at_rest(backdoor, keys):
+    """Way contents after a drain window: installed keys only, each once in one of its own slots.
+
+    A stash key with an empty candidate slot would have been placed by its drain search.
+    """
+    places = way_places(backdoor)
+    stray = [key.hex() for key in places if key not in keys.installed]
+    assert not stray, f"keys in the ways that are not installed: {stray[:4]}"
+    doubled = [key.hex() for key, held in places.items() if len(held) > 1]
+    assert not doubled, f"keys held in two slots at rest: {doubled[:4]}"
+    misplaced = [key.hex() for key, held in places.items()
+                 for way, slot in held if backdoor.exact_slots(key)[way] != slot]
+    assert not misplaced, f"keys outside their candidate slots: {misplaced[:4]}"
+    stash = [key for key in keys.installed if key not in places]
+    assert len(stash) <= STASH_ENTRIES, f"{len(stash)} installed keys are not in the ways"
+    taken = occupied(places)
+    stuck = [key.hex() for key in stash if empty_candidate(backdoor, key, taken)]
+    assert not stuck, f"stash keys with an empty candidate slot after {DRAIN_WAIT} idle cycles: {stuck}"
+    return places, stash
+
+
+def candidate_occupants(backdoor, places, stash, rng):
+    """For each stash key, the key in one of its candidate slots."""
+    by_place = {place: key for key, held in places.items() for place in held}
+    out = []
+    for key in stash:
+        candidates = list(enumerate(backdoor.exact_slots(key)))
+        rng.shuffle(candidates)
+        for place in candidates:
+            victim = by_place.get(place)
+            if victim is not None and victim not in out:
+                out.append(victim)
+                break
+    return out
+
+
+class StashWatch:
+    """Candidate slots of the keys in the stash, sampled every cycle.
+
+    A watched key that shows up in one of its slots has been written into a way by a drain.
+    """
+
+    def __init__(self, e, backdoor):
+        self.e = e
+        self.backdoor = backdoor
+        self.arrays = [backdoor.array(EXACT, 0, way) for way in range(4)]
+        self.watched = {}
+        self.drains = []
+        self.running = False
+
+    def watch(self, key):
+        self.watched[key] = self.backdoor.exact_slots(key)
+
+    def forget(self, key):
+        self.watched.pop(key, None)
+
+    async def run(self):
+        self.running = True
+        while self.running:
+            await FallingEdge(self.e.dut.clk)
+            for key, slots in list(self.watched.items()):
+                value = int.from_bytes(key, "little")
+                for way, slot in enumerate(slots):
+                    valid, stored, _, _ = decode_entry(int(self.arrays[way][slot].value))
+                    if valid and stored == value:
+                        self.drains.append((self.e.harness.cycle, key))
+                        del self.watched[key]
+                        break
+
+
+class LookupLog:
+    """Cycle in which stage 0 is presented the lookup of each packet slot, by exact key."""
+
+    LOOKUP_DELAY = MoveLookups.LOOKUP_DELAY
+
+    def __init__(self, e):
+        self.cycles = {}
+        previous = e.monitor.on_slot
+
+        def on_slot(slot):
+            waiting = e.model.waiting[slot.port]
+            if slot.kind == SLOT_PKT and waiting:
+                frame = e.model.packets[waiting[0]].frame
+                self.cycles.setdefault(frame[TCP_KEY_BYTES], []).append(slot.cycle + self.LOOKUP_DELAY)
+            previous(slot)
+
+        e.monitor.on_slot = on_slot
+
+    def near(self, events, window=1):
+        return sum(1 for cycle, key in events for at in self.cycles.get(key, []) if abs(at - cycle) <= window)
+
+
+@cocotb.skipif(int(cocotb.plusargs.get("EXACT_DEPTH", 1024)) != 256, reason="REFILL_MARGIN is for 256-entry ways")
+@cocotb.test()
+async def exact_stash_drain(dut):
+    """Stage 0 exact table filled to StFull under traffic, a quarter deleted, refilled to StFull.
+
+    Then 64 deletes, each followed at once by an insert. Stash keys carry a large share of the
+    traffic, every frame must hit or miss as its key stands, and every insert is timed.
+    """
+    e = Env(dut, 4000000, seed=41, scapy_check=False)
+    await e.start()
+    await setups.load(e.lgs, setups.parse_graph)
+    await setups.load(e.lgs, setups.cuckoo_program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 1
+    await e.lgs.wait_commit_done()
+    rng = random.Random(41)
+    capacity = 4 * e.params["EXACT_DEPTH"]
+    backdoor = Backdoor(dut, e.params)
+    keys = ExactKeys(rng)
+    handshakes = Handshakes(dut, e.harness)
+    lookups = LookupLog(e)
+    watch = StashWatch(e, backdoor)
+    stop = {"now": False}
+    feeders = [cocotb.start_soon(feed_keys(e, keys, port, stop)) for port in PORTS]
+    timings = []
+    table = e.model.stages[0].exact
+
+    async def insert(phase):
+        key = keys.fresh()
+        keys.data[key] = 4 + len(keys.data) % 200
+        rsp, cycles, not_seen, first_seen = await timed_insert(e.lgs, e.harness, handshakes, key,
+                                                               setups.ACT_EGRESS, keys.data[key])
+        timings.append((phase, cycles, not_seen, first_seen, rsp.moves))
+        if rsp.status == enc.ST_OK:
+            keys.install(key)
+            if rsp.moves == 0 and backdoor.find_key(0, key) is None:
+                keys.stash.append(key)
+                watch.watch(key)
+        else:
+            assert rsp.status == enc.ST_FULL, f"{phase} insert answered {rsp.name}"
+        assert len(table.entries) == len(keys.installed)
+        return key, rsp
+
+    async def delete(key):
+        watch.forget(key)
+        assert await e.lgs.exact_delete(0, key) == enc.ST_OK
+        keys.removed(key)
+
+    # fill to the first StFull
+    while True:
+        key, rsp = await insert("fill")
+        if rsp.status == enc.ST_FULL:
+            break
+    first_full = len(keys.installed)
+    stash = check_full(backdoor, keys, key)
+    assert sorted(stash) == sorted(keys.stash), "stash keys differ from the inserts that found no way slot"
+    dut._log.info("first StFull at %d of %d entries", first_full, capacity)
+
+    # a quarter deleted, with one occupant of a candidate slot of each stash key among them, so
+    # that every stash key but the two deleted ones gets a free candidate
+    places = way_places(backdoor)
+    doomed_stash = rng.sample(stash, 2)
+    kept_stash = [key for key in stash if key not in doomed_stash]
+    victims = candidate_occupants(backdoor, places, kept_stash, rng)
+    others = [key for key in places if key not in victims]
+    victims += rng.sample(others, first_full // 4 - len(victims) - len(doomed_stash)) + doomed_stash
+    rng.shuffle(victims)
+    keys.retire(victims)
+    keys.stash_share = 0.6
+    keys.gap = LINE_RATE_GAP
+    await e.harness.cycles(QUIET_CYCLES)
+    watcher = cocotb.start_soon(watch.run())
+    for key in victims:
+        await delete(key)
+    await e.harness.cycles(DRAIN_WAIT)
+    drained_after_deletes = len(watch.drains)
+    places, stash = check_at_rest(backdoor, keys)
+    dut._log.info("%d deletes, %d stash keys drained, %d left in the stash", len(victims),
+                  drained_after_deletes, len(stash))
+    assert drained_after_deletes > 0, "no stash key moved into a way after the deletes"
+
+    # refill to StFull
+    keys.gap = LIGHT_GAP
+    keys.stash_share = 0.25
+    while True:
+        key, rsp = await insert("refill")
+        if rsp.status == enc.ST_FULL:
+            break
+    second_full = len(keys.installed)
+    check_full(backdoor, keys, key)
+    dut._log.info("second StFull at %d of %d entries", second_full, capacity)
+
+    # deletes each followed by an insert at once; half of them free a candidate of a stash key
+    places = way_places(backdoor)
+    stash = [key for key in keys.installed if key not in places]
+    keys.stash = list(stash)
+    victims = candidate_occupants(backdoor, places, stash, rng)
+    others = [key for key in places if key not in victims]
+    victims += rng.sample(others, ALTERNATE_PAIRS - len(victims))
+    keys.retire(victims)
+    keys.stash_share = 0.6
+    keys.gap = LINE_RATE_GAP
+    await e.harness.cycles(QUIET_CYCLES)
+    drains_before = len(watch.drains)
+    outcomes = {enc.ST_OK: 0, enc.ST_FULL: 0}
+    for victim in victims:
+        await delete(victim)
+        pushed = e.harness.cycle
+        key, rsp = await insert("alternate")
+        outcomes[rsp.status] += 1
+        if rsp.status == enc.ST_FULL:
+            # drains after the response can have emptied stash entries since
+            places = way_places(backdoor)
+            outside = sum(1 for k in keys.installed if k not in places)
+            later = sum(1 for cycle, _ in watch.drains if cycle >= pushed)
+            assert outside + later >= STASH_ENTRIES, f"StFull with {outside} keys outside the ways"
+    drained_alternating = len(watch.drains) - drains_before
+    await e.harness.cycles(DRAIN_WAIT)
+    check_at_rest(backdoor, keys)
+
+    stop["now"] = True
+    for feeder in feeders:
+        await feeder
+    await e.finish(read_back=False)
+    watch.running = False
+    await watcher
+
+    # every frame against the state of its key when it was sent
+    hits = misses = stash_hits = deleted_misses = 0
+    stash_keys = {key for _, key in watch.drains}
+    deleted = set(keys.deleted)
+    for port in PORTS:
+        frames = e.sinks[port].frames
+        assert len(frames) == len(keys.sent[port]), \
+            f"lane {port}: {len(frames)} frames for {len(keys.sent[port])} sent"
+        for frame, (key, want) in zip(frames, keys.sent[port]):
+            got = frame.user["egress_port"]
+            expect = port if want is None else want
+            assert got == expect, f"lane {port} key {key.hex()}: egress port {got}, expected {expect}"
+            hits += want is not None
+            misses += want is None
+            stash_hits += want is not None and key in stash_keys
+            deleted_misses += want is None and key in deleted
+
+    over = [t for t in timings if t[1] > INSERT_BOUND]
+    late = [t for t in timings if t[2] is not None and t[2] >= INSERT_BOUND]
+    near = lookups.near(watch.drains)
+    result = {"exact_depth": e.params["EXACT_DEPTH"], "first_full": first_full, "second_full": second_full,
+              "refill_margin": REFILL_MARGIN, "inserts": len(timings),
+              "max_insert_cycles": max(t[1] for t in timings),
+              "max_first_seen_read": max(t[3] for t in timings), "limit": INSERT_BOUND,
+              "drains_after_deletes": drained_after_deletes, "drains_alternating": drained_alternating,
+              "alternate_ok": outcomes[enc.ST_OK], "alternate_full": outcomes[enc.ST_FULL],
+              "lookups_at_drains": near, "hits": hits, "misses": misses, "deleted_key_misses": deleted_misses,
+              "drained_key_hits": stash_hits}
+    dut._log.info("exact stash drain: %s", result)
+    record_result("exact_stash_drain", result)
+    assert not over, f"{len(over)} inserts answered after {INSERT_BOUND} cycles: {over[:4]}"
+    assert not late, f"{len(late)} inserts not visible to a read {INSERT_BOUND} cycles after the push"
+    assert second_full >= first_full - REFILL_MARGIN, \
+        f"refill reached {second_full} keys, first StFull was at {first_full}"
+    assert drained_alternating > 0, "no stash key drained between alternating commands"
+    assert near > 0, "no lookup of a stash key in the cycle of its drain"
+    assert deleted_misses and stash_hits, "traffic did not cover deleted keys and drained keys"
+
+
+def l4_checksums(frame):
+    """(outer UDP, inner L4) checksum fields of a VXLAN frame."""
+    _, outer_udp, _, _, inner_l4 = vxlan_checksums.layers(Ether(frame))
+    return outer_udp.chksum, inner_l4.chksum
+
+
+@cocotb.skipif(STAGES_BUILT < 2, reason="the program uses two stages")
+@cocotb.test()
+async def vxlan_checksum_rewrites(dut):
+    """Outer, inner and checksum fields rewritten in one stage or two, over IPv4 with and without
+    options and IPv6; every egress frame equals scapy's rebuild with all checksums recomputed.
+    """
+    e = await case_program(dut, "vxlan_checksums", count=480)
+    seen = {}
+    zero_kept = [0, 0]
+    zero_sent_ffff = [0, 0]
+    tcp_zero = 0
+    ipv6 = options = 0
+    for port in PORTS:
+        sent = [i for i in e.model.egress[port] if e.model.packets[i].egress.sent]
+        frames = e.sinks[port].frames
+        assert len(frames) == len(sent), f"lane {port}: {len(frames)} frames, model sent {len(sent)}"
+        for pkt_id, frame in zip(sent, frames):
+            original = e.model.packets[pkt_id].frame
+            want = vxlan_checksums.expected(original)
+            assert frame.data == want, (f"lane {port} packet {pkt_id}: egress differs from scapy's rebuild\n"
+                                        f"  got  {frame.data.hex()}\n  want {want.hex()}")
+            _, problems = dissect.check_frame(frame.data)
+            mode = vxlan_checksums.mode_of(original)
+            seen[mode] = seen.get(mode, 0) + 1
+            packet = Ether(original)
+            ipv6 += IPv6 in packet
+            options += IP in packet and packet[IP].ihl > 5
+            before = l4_checksums(original)
+            after = l4_checksums(frame.data)
+            zeroed = {vxlan_checksums.MODE_ZERO_OUTER_UDP: 0, vxlan_checksums.MODE_ZERO_INNER_UDP: 1}.get(mode)
+            for level in (0, 1):
+                udp = level == 0 or isinstance(vxlan_checksums.layers(packet)[4], UDP)
+                if level == zeroed:
+                    continue
+                if udp and before[level] == 0:
+                    assert after[level] == 0, f"packet {pkt_id}: zero UDP checksum of level {level} changed"
+                    zero_kept[level] += 1
+                elif vxlan_checksums.fresh_checksum(frame.data, level) == 0:
+                    if udp:
+                        assert after[level] == 0xFFFF, f"packet {pkt_id}: computed zero sent as {after[level]:#x}"
+                        zero_sent_ffff[level] += 1
+                    else:
+                        assert after[level] == 0, f"packet {pkt_id}: TCP zero sent as {after[level]:#x}"
+                        tcp_zero += 1
+            if mode == vxlan_checksums.MODE_ZERO_OUTER_UDP:
+                assert after[0] == 0, f"packet {pkt_id}: outer UDP checksum set to zero came out {after[0]:#x}"
+            if mode == vxlan_checksums.MODE_ZERO_INNER_UDP:
+                assert after[1] == 0, f"packet {pkt_id}: inner UDP checksum set to zero came out {after[1]:#x}"
+            assert not problems, f"packet {pkt_id}: scapy: {problems}"
+    dut._log.info("modes %s, zero UDP kept %s, computed zero sent as 0xFFFF %s, TCP zero %d, "
+                  "IPv6 outer %d, IPv4 options %d", seen, zero_kept, zero_sent_ffff, tcp_zero, ipv6, options)
+    assert set(seen) == set(vxlan_checksums.MODES), f"modes seen {sorted(seen)}"
+    assert min(seen.values()) >= 10, f"modes seen {seen}"
+    assert all(zero_kept) and all(zero_sent_ffff) and tcp_zero, "zero checksum rules not all exercised"
+    assert ipv6 and options, "no IPv6 outer header or no IPv4 options"

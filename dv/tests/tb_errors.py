@@ -16,6 +16,7 @@ from env import mac, regs
 from env.backdoor import (ACTION, COUNTER, EXACT, METER, SALU0, SALU1, TABLES, Backdoor,
                           action_index, dbe_loc, decode_entry, exact_index)
 from env.lgs import CommandFailed
+from env.monitor import SLOT_CTRL, SLOT_SCRUB
 from env.top import Env
 from env.traffic import FrameMaker
 
@@ -932,3 +933,657 @@ class MoveWatch:
 
     def report(self):
         return "; ".join(f"cycle {cycle}: {text}" for cycle, text in self.events) or "no move seen"
+
+
+# events of several sources in one cycle
+
+CROSS_WINDOW = 80
+CROSS_INTERVAL = 8
+ENGINE_REGION = (164, 256)
+PACKET_WORDS = {setups.ACT_NOP, setups.ACT_EGRESS, setups.ACT_QUEUE9}
+
+# (offset of the slot in each way, way of the damaged candidate, stage 0 error, stage 1 error,
+# stage where the key is installed)
+HOT_FLOWS = [
+    ((145, 150, 5, 10), 1, ecc.SBE, ecc.SBE, 0),
+    ((146, 15, 151, 20), 2, ecc.SBE, ecc.DBE, None),
+    ((147, 25, 30, 152), 3, ecc.DBE, None, 0),
+    ((148, 35, 40, 45), None, None, None, 1),
+    ((149, 50, 200, 65), 2, ecc.SBE, ecc.DBE, None),
+]
+
+
+def crossing_program(fw, stages):
+    """Exact lookups on tcp_key_select in stages 0 and 1; an uncorrectable lookup queues to 9."""
+    for stage in range(2):
+        fw.xbar_select(stage, setups.tcp_key_select())
+        fw.stage_policy(stage, default_action=setups.ACT_NOP, error_action=setups.ACT_QUEUE9,
+                        error_data=ERROR_DATA)
+        fw.action_word(stage, setups.ACT_EGRESS, S.action_word(
+            [S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src_kind=S.SRC_ACTION_DATA)]))
+        fw.action_word(stage, setups.ACT_QUEUE9, S.action_word(
+            [S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src=9)]))
+
+
+class EngineView:
+    """Occupancy and planted errors of the ways of one stage, as the insertion engine reads them.
+
+    An insert that has an empty candidate reads its four candidates once and writes the key
+    into the empty candidate of the lowest way, so its events and its repair follow from this
+    view alone.
+    """
+
+    def __init__(self, e, stage):
+        self.e = e
+        self.stage = stage
+        depth = e.params["EXACT_DEPTH"]
+        self.occupied = {(way, slot) for way in range(4) for slot in range(depth)
+                         if decode_entry(e.backdoor.read(EXACT, stage, way, slot))[0]}
+        self.damage = {}
+        self.keep = set()
+
+    def free_way(self, slots):
+        for way, slot in enumerate(slots):
+            if (way, slot) not in self.occupied:
+                return way
+        return None
+
+    def insert(self, slots):
+        """Events of the candidate reads, then the write into the lowest empty candidate."""
+        events = [ecc.Event(self.stage, ecc.EXACT, exact_index(way, slot), self.damage[(way, slot)] == ecc.DBE)
+                  for way, slot in enumerate(slots) if (way, slot) in self.damage]
+        way = self.free_way(slots)
+        self.occupied.add((way, slots[way]))
+        self.repair(way, slots[way])
+        return events, (way, slots[way])
+
+    def repair(self, way, slot):
+        self.damage.pop((way, slot), None)
+        self.e.model.stages[self.stage].faults.repair(ecc.EXACT, exact_index(way, slot))
+
+
+def shifted_layout(layout, place):
+    return [(home, tuple(place(slot) for slot in slots)) for home, slots in layout]
+
+
+async def place_layout(e, stage, rng, layout, first_data):
+    """Insert the keys of a layout in one stage; each must land in its home way with 0 moves."""
+    depth = e.params["EXACT_DEPTH"]
+    keys = []
+    for number, (home, slots) in enumerate(layout):
+        key = key_for_slots(slots, depth, rng=rng)
+        status, moves = await e.lgs.exact_insert(stage, key, setups.ACT_EGRESS, first_data + number)
+        assert (status, moves) == (enc.ST_OK, 0), f"stage {stage} layout key {number}: {enc.STATUS_NAMES[status]}, {moves} moves"
+        assert e.backdoor.find_key(stage, key) == (home, slots[home]), f"stage {stage} layout key {number} not in way {home}"
+        keys.append(key)
+    return keys
+
+
+def scrub_cycle(e, index, after=0):
+    """Parser output cycle of the last scrub slot with `index` at or after cycle `after`."""
+    cycles = [slot.cycle for slot in e.monitor.slots
+              if slot.kind == SLOT_SCRUB and slot.index == index and slot.cycle >= after]
+    return cycles[-1] if cycles else None
+
+
+def tie_expectation(e, late, early, after):
+    """ECC_DBE_LOC after two groups of uncorrectable words of one unit, read by the scrub slots
+    of index late[0] in stage 0 and early[0] in stage 1; each group is (index, location value)."""
+    c_late, c_early = scrub_cycle(e, late[0], after), scrub_cycle(e, early[0], after)
+    if c_late is None or c_early is None:
+        return None, None
+    gap = c_late - c_early
+    return gap, (early[1] if gap <= 16 else late[1])
+
+
+async def restore_words(e, locations):
+    """Planted words back to their value before the flip, also in the model."""
+    for location in locations:
+        await e.backdoor.write(*location, e.backdoor.original(location))
+        table, stage, unit, index = location
+        model_unit, model_index = model_word(location)
+        e.model.stages[stage].faults.repair(model_unit, model_index)
+        if table == EXACT:
+            e.errors.repair_exact(stage, unit, index)
+
+
+@cocotb.test()
+async def ecc_sources_in_one_cycle(dut):
+    """Lookups, inserts whose paths cross damaged entries and scrub slots report errors of both
+    stages in the same cycles; every event is counted and ECC_DBE_LOC follows the tie rule."""
+    e = await bring_up(dut, 50, [crossing_program])
+    rng = random.Random(50)
+    depth = e.params["EXACT_DEPTH"]
+    start = await scrub_index(e)
+
+    def at(offset):
+        return (start + offset) % depth
+
+    # hot flows: installed keys, then errors in their candidates
+    hot_keys, hot_locations, hot_slots = [], [], set()
+    for number, (offsets, way, stage0, stage1, installed) in enumerate(HOT_FLOWS):
+        slots = tuple(at(offset) for offset in offsets)
+        key = key_for_slots(slots, depth, rng=rng)
+        hot_keys.append(key)
+        hot_slots.update(enumerate(slots))
+        if installed is not None:
+            status, _ = await e.lgs.exact_insert(installed, key, setups.ACT_EGRESS, number)
+            assert status == enc.ST_OK
+        for stage, kind in ((0, stage0), (1, stage1)):
+            if kind is None:
+                continue
+            location = await plant(e, (EXACT, stage, way, slots[way]), dbe=kind == ecc.DBE,
+                                   bit=rng.randrange(169))
+            hot_locations.append(location)
+            if kind == ecc.DBE:
+                e.errors.damage_exact(stage, way, slots[way])
+    frames = [setups.tcp_frame_for_key(key, 64 + 8 * n) for n, key in enumerate(hot_keys)]
+
+    # cuckoo layouts in both stages with single-bit errors in every entry a search reads at level 2
+    def place(slot):
+        return at(90 + slot - 10) if slot < 200 else at(140 + slot - 200)
+
+    layout = shifted_layout(SEARCH_LAYOUT, place)
+    victims = [n for n in range(len(layout)) if n not in SEARCH_NEIGHBOURS]
+    views = []
+    for stage in range(2):
+        await place_layout(e, stage, rng, layout, 0x100 * (stage + 1))
+        for n in victims:
+            home, slots = layout[n]
+            await plant(e, (EXACT, stage, home, slots[home]), bit=rng.randrange(169))
+    targets = [key_for_slots(tuple(place(slot) for slot in SEARCH_TARGET), depth, rng=rng) for _ in range(2)]
+
+    # errors in empty engine slots: single-bit ones, and uncorrectable ones that no insert finds occupied
+    low, high = ENGINE_REGION
+    for stage in range(2):
+        view = EngineView(e, stage)
+        cells = rng.sample([(way, at(offset)) for way in range(4) for offset in range(low, high)
+                            if (way, at(offset)) not in hot_slots], 16)
+        for number, (way, slot) in enumerate(cells):
+            kind = ecc.DBE if number < 4 else ecc.SBE
+            await plant(e, (EXACT, stage, way, slot), dbe=kind == ecc.DBE, bit=rng.randrange(169))
+            view.damage[(way, slot)] = kind
+
+        # a damaged candidate of a hot flow is read by lookups and inserts, and never written
+        for _, hot_stage, way, slot in hot_locations:
+            if hot_stage == stage and slot in {at(offset) for offset in range(low, high)}:
+                view.damage[(way, slot)] = e.model.stages[stage].faults.kind[(ecc.EXACT, exact_index(way, slot))]
+                view.keep.add((way, slot))
+        views.append(view)
+
+    # inserts that cross the damaged engine slots, with their events worked out in order
+    inserts = []
+    for number in range(24):
+        stage = number % 2
+        view = views[stage]
+        while True:
+            slots = []
+            for way in range(4):
+                damaged = [slot for w, slot in view.damage if w == way]
+                if damaged and rng.random() < 0.5:
+                    slots.append(rng.choice(damaged))
+                else:
+                    slots.append(at(rng.randrange(low, high)))
+            way = view.free_way(slots)
+            if way is not None and (way, slots[way]) not in view.keep:
+                break
+        events, place_at = view.insert(slots)
+        inserts.append((stage, key_for_slots(tuple(slots), depth, rng=rng), 0, place_at, events))
+        if number in (9, 16):
+            inserts.append((number % 2, targets[number % 2], 2, None, None))
+
+    shared = sum(1 for stage, _, _, _, events in inserts if events
+                 for event in events if (event.index >> 12, event.index & 0xFFF) in views[stage].keep)
+    dut._log.info("engine reads of damaged candidates: %d single-bit, %d uncorrectable, %d of a hot candidate",
+                  sum(1 for *_, events in inserts if events for event in events if not event.dbe),
+                  sum(1 for *_, events in inserts if events for event in events if event.dbe), shared)
+    e.checks.expect("inserts that read a damaged candidate which lookups read too", True, shared > 0)
+
+    # scrub window: errors of every RAM in both stages, several per slot
+    window = []
+    for offset in range(2, CROSS_WINDOW - 2):
+        index = start + offset
+        salu = index % e.params["SALU_DEPTH"]
+        for stage in range(2):
+            window.append((SALU0, stage, 0, salu, False))
+            if offset % 3 == 0:
+                window += [(EXACT, stage, way, index % depth, offset % 27 == 0) for way in range(4)
+                           if (way, index % depth) not in hot_slots]
+                if index % 256 not in PACKET_WORDS:
+                    window += [(ACTION, stage, copy, index % 256, False) for copy in range(3)]
+            if offset % 5 == 0:
+                window += [(SALU1, stage, 0, salu, offset % 25 == 0), (COUNTER, stage, 0, index % 1024, False),
+                           (METER, stage, 0, index % 512, offset % 35 == 0)]
+    for table, stage, unit, index, dbe in window:
+        await plant(e, (table, stage, unit, index), dbe=dbe, bit=rng.randrange(e.backdoor.width(table, stage, unit)))
+    dut._log.info("%d words planted in the scrub window, %d hot candidates", len(window), len(hot_locations))
+    await clear_ecc(e)
+
+    traffic = Traffic(e, frames, 50)
+    cocotb.start_soon(traffic.run())
+    progress = {"done": 0}
+
+    async def run_inserts():
+        for stage, key, moves, place_at, events in inserts:
+            status = await answer_of(e, enc.exact_insert(stage, key, setups.ACT_EGRESS, 0x400 + progress["done"]))
+            progress["done"] += 1
+            if place_at is not None:
+                e.checks.expect(f"stage {stage} insert reading {len(events)} damaged candidates", "StOk", status)
+                e.checks.expect(f"stage {stage} insert: way and slot", place_at, e.backdoor.find_key(stage, key))
+                e.model.ecc.record(events)
+                continue
+
+            # the three entries read at level 2 all hold a single-bit error, and one of them moves
+            e.checks.expect(f"stage {stage} insert whose search reads three damaged victims", ("StOk", moves),
+                            (status, e.lgs.history[-1][1].moves))
+            moved = [n for n in victims
+                     if e.backdoor.read(*victim_at(stage, n)) != e.backdoor.flipped[victim_at(stage, n)]]
+            e.checks.expect(f"stage {stage}: victims moved by the insert", 1, len(moved))
+            for n in moved:
+                home, slots = layout[n]
+                views[stage].repair(home, slots[home])
+            e.model.ecc.record([ecc.Event(stage, ecc.EXACT, 0, False)] * 3)
+
+    def victim_at(stage, number):
+        home, slots = layout[number]
+        return EXACT, stage, home, slots[home]
+
+    task = cocotb.start_soon(run_inserts())
+    await e.harness.cycles(150)
+    first = e.harness.cycle
+    issued = await scrub_pass(e, start, CROSS_WINDOW, CROSS_INTERVAL)
+    during = progress["done"]
+    await task
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+    dut._log.info("scrub window of %d slots from cycle %d; %d of %d inserts done in it; %d frames",
+                  issued, first, during, len(inserts), traffic.sent)
+    e.checks.expect("inserts done while the scrub window ran", True, 0 < during < len(inserts))
+    assert issued - CROSS_WINDOW < 10, f"scrub ran {issued - CROSS_WINDOW} slots past the window"
+
+    await check_model_counts(e, "lookups, inserts across damaged entries and a scrub window in both stages")
+    error_packets = [pkt for pkt in e.model.packets.values() if pkt.egress.tuser.queue == 9]
+    e.checks.expect("model: packets of the flow with an uncorrectable stage 1 candidate take the error action",
+                    True, len(error_packets) > 0)
+    loc = await e.lgs.read(regs.ECC_DBE_LOC)
+    planted_dbe = {dbe_loc(s, *model_word((t, s, u, i))) for t, s, u, i, d in window if d}
+    planted_dbe |= {dbe_loc(loc_[1], *model_word(loc_)) for loc_ in hot_locations
+                    if e.model.stages[loc_[1]].faults.kind.get(model_word(loc_)) == ecc.DBE}
+    e.checks.expect("ECC_DBE_LOC after the window names a planted uncorrectable word", True, loc in planted_dbe)
+    e.checks.expect("IRQ_STATUS after uncorrectable lookups and scrub reads", regs.IRQ_ECC_DBE,
+                    await e.lgs.read(regs.IRQ_STATUS) & regs.IRQ_ECC_DBE)
+    e.checks.expect("irq_o after uncorrectable lookups and scrub reads", 1, await irq_level(e))
+    scrubbed = [(t, s, u, i) for t, s, u, i, d in window if not d]
+    e.checks.expect("single-bit errors of the window left after its pass", [],
+                    sorted(loc_ for loc_ in scrubbed if loc_ in e.backdoor.damaged()))
+
+    # tie rule: stage 1 reads its words in the cycle in which stage 0 reads words 16 slots later
+    await restore_words(e, hot_locations)
+    traffic = Traffic(e, frames, 51)
+    cocotb.start_soon(traffic.run())
+    busy = {slot for _, slots in layout for slot in slots} | {slot for _, slot in hot_slots}
+    for unit_name, stage1_units, stage0_units in (("action", (0, 1), (0, 1, 2)), ("exact", (0, 2), (1, 3))):
+        await clear_ecc(e)
+        begin = await scrub_index(e)
+        early = begin + 4
+        while True:
+            late = early + 16
+            if unit_name == "action":
+                ok = early % 256 not in PACKET_WORDS and late % 256 not in PACKET_WORDS
+            else:
+                ok = early % depth not in busy and late % depth not in busy
+            if ok:
+                break
+            early += 1
+        table = ACTION if unit_name == "action" else EXACT
+        plants = [(table, 1, unit, early % e.backdoor.depth[table]) for unit in stage1_units]
+        plants += [(table, 0, unit, late % e.backdoor.depth[table]) for unit in stage0_units]
+        for location in plants:
+            await plant(e, location, dbe=True)
+        after = e.harness.cycle
+        await scrub_pass(e, begin, (late - begin) % SCRUB_WRAP + 1, 1)
+        early_loc = dbe_loc(1, *model_word(plants[len(stage1_units) - 1]))
+        late_loc = dbe_loc(0, *model_word(plants[-1]))
+        gap, want = tie_expectation(e, (late, late_loc), (early, early_loc), after)
+        dut._log.info("%s tie: scrub slots %d and %d %s cycles apart, ECC_DBE_LOC %#x expected", unit_name,
+                      early, late, gap, want or 0)
+        e.checks.expect(f"{unit_name} tie: cycles between scrub slots {early} and {late} at interval 1", 16, gap)
+        if want is not None:
+            e.checks.expect(f"{unit_name} tie: ECC_DBE_LOC after stage 1 units {stage1_units} and stage 0 units "
+                            f"{stage0_units} report in one cycle", hex(want),
+                            hex(await e.lgs.read(regs.ECC_DBE_LOC)))
+        await check_model_counts(e, f"{unit_name} tie pass")
+        await restore_words(e, plants)
+        for location in plants:
+            e.backdoor.planted.pop(location, None)
+
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+    await check_model_counts(e, "tie passes under traffic")
+    await e.finish()
+    e.checks.done()
+
+
+# scrubbing at interval 1 against control slots and inserts
+
+
+def still_damaged(e, location, written):
+    """A planted word that holds its error; a word that a control write replaced must not
+    hold the flipped value either."""
+    word = e.backdoor.read(*location)
+    if location in written or location[0] == METER:
+        return word == e.backdoor.flipped[location]
+    return word != e.backdoor.original(location)
+
+
+def scrub_slots_since(e, cycle):
+    return [slot for slot in e.monitor.slots if slot.kind == SLOT_SCRUB and slot.cycle >= cycle]
+
+
+@cocotb.test()
+async def scrub_interval_one_with_control(dut):
+    """One pass at interval 1 while register reads and writes, counter and meter reads and
+    inserts compete: every single-bit error is corrected once and no scrub index is lost."""
+    e = await bring_up(dut, 51, [setups.lookup_program])
+    rng = random.Random(51)
+    maker = FrameMaker(51)
+    depth = e.params["EXACT_DEPTH"]
+    salu_depth = e.params["SALU_DEPTH"]
+    frames = [maker.sized(64 + 4 * i) for i in range(8)]
+    lookups = set()
+    for number, frame in enumerate(frames):
+        key = setups.exact_key(setups.flow_of(frame))
+        lookups.update(enumerate(e.backdoor.exact_slots(key)))
+        if number < 3:
+            assert (await e.lgs.exact_insert(0, key, setups.ACT_EGRESS, number))[0] == enc.ST_OK
+    start = await scrub_index(e)
+    count = 2048
+
+    # single-bit errors of every RAM of both stages at indices of the pass
+    def indices(amount, low=16):
+        return [start + offset for offset in rng.sample(range(low, count), amount)]
+
+    locations, damaged_exact = [], set()
+    for stage in range(2):
+        for way in range(4):
+            for index in indices(10):
+                if (way, index % depth) not in lookups:
+                    locations.append((EXACT, stage, way, index % depth))
+                    damaged_exact.add((way, index % depth))
+        for index in indices(14):
+            if index % 256 >= 8:
+                copies = range(3) if index % 4 == 0 else [rng.randrange(3)]
+                locations += [(ACTION, stage, copy, index % 256) for copy in copies]
+        for table, depth_of in ((SALU0, salu_depth), (SALU1, salu_depth), (COUNTER, 1024), (METER, 512)):
+            locations += [(table, stage, 0, index % depth_of) for index in indices(24)]
+    locations = list(dict.fromkeys(locations))
+    for location in locations:
+        await plant(e, location, bit=rng.randrange(e.backdoor.width(location[0], location[1], location[2])))
+    dut._log.info("%d single-bit errors planted from scrub index %d", len(locations), start)
+
+    # control operations on damaged and clean words, interleaved with inserts in both stages
+    written = set()
+    calls = []
+    stateful = [loc for loc in locations if loc[0] in (SALU0, SALU1, COUNTER, METER)]
+    for table, stage, _, index in rng.sample(stateful, len(stateful) // 3):
+        if table in (SALU0, SALU1):
+            array = int(table[-1])
+            if rng.random() < 0.5:
+                calls.append(enc.reg_write(stage, array, index, rng.getrandbits(64)))
+                written.add((table, stage, 0, index))
+            else:
+                calls.append(enc.reg_read(stage, array, index))
+        elif table == COUNTER:
+            clear = rng.random() < 0.5
+            calls.append(enc.counter_read(stage, index, clear=clear))
+            if clear:
+                written.add((table, stage, 0, index))
+        else:
+            calls.append(enc.meter_read(stage, index))
+    for _ in range(40):
+        stage = rng.randrange(2)
+        calls.append(rng.choice([enc.reg_read(stage, rng.randrange(2), (start + rng.randrange(count)) % salu_depth),
+                                 enc.counter_read(stage, (start + rng.randrange(count)) % 1024)]))
+    rng.shuffle(calls)
+    keys = keys_avoiding(e, maker, 48, damaged_exact)
+    inserts = [enc.exact_insert(number % 2, key, setups.ACT_EGRESS, number) for number, key in enumerate(keys)]
+    done = {"calls": 0}
+
+    # control descriptors go sixteen at a time, so that their slots come close together
+    async def commands():
+        controls = [d for descriptors in calls for d in descriptors]
+        while controls or inserts:
+            batch, controls = controls[:16], controls[16:]
+            if batch:
+                try:
+                    await e.lgs.run(batch, batch=16)
+                except CommandFailed as failure:
+                    e.checks.failed.append(str(failure))
+                done["calls"] += len(batch)
+            for descriptors in inserts[:2]:
+                status = await answer_of(e, descriptors)
+                e.checks.expect("insert of a key with clean candidates during the pass", "StOk", status)
+                done["calls"] += 1
+            del inserts[:2]
+
+    await clear_ecc(e)
+    traffic = Traffic(e, frames, 51)
+    cocotb.start_soon(traffic.run())
+    task = cocotb.start_soon(commands())
+    await e.harness.cycles(50)
+    first = e.harness.cycle
+    issued = await scrub_pass(e, start, count, 1)
+    during = done["calls"]
+    await task
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+
+    # every index of the pass reached the parser output once, in order
+    seen = [slot.index for slot in scrub_slots_since(e, first)]
+    gaps = [(a, b) for a, b in zip(seen, seen[1:]) if (b - a) % SCRUB_WRAP != 1]
+    e.checks.expect("scrub slots at the parser output: first index, number", (start, issued),
+                    (seen[0] if seen else None, len(seen)))
+    e.checks.expect("scrub indices skipped or repeated during the pass", [], gaps[:8])
+    last = max((slot.cycle for slot in scrub_slots_since(e, first)), default=first)
+    control = [slot for slot in e.monitor.slots if slot.kind == SLOT_CTRL and first <= slot.cycle <= last]
+    dut._log.info("%d scrub slots, %d control slots among them, %d of %d commands during the pass, %d frames",
+                  len(seen), len(control), during, len(calls) + len(keys), traffic.sent)
+    e.checks.expect("at least 24 control slots between the scrub slots of the pass", True, len(control) >= 24)
+
+    left = sorted(loc for loc in locations if still_damaged(e, loc, written))
+    e.checks.expect("single-bit errors left after one pass at interval 1", [], left)
+    await check_counts(e, f"{len(locations)} single-bit errors, one pass with control slots and inserts",
+                       len(locations), 0)
+    await check_model_counts(e, "pass at interval 1 with control slots and inserts")
+    await e.finish()
+    e.checks.done()
+
+
+# action copies while a commit loads a bank
+
+
+@cocotb.test()
+async def action_copies_during_commit(dut):
+    """Damaged action copies while a commit loads a bank: packets use corrected words, the load
+    writes the shadow words corrected, and one further pass leaves no damaged copy."""
+    e = await bring_up(dut, 52, [setups.lookup_program])
+    rng = random.Random(52)
+    maker = FrameMaker(52)
+    frames = [maker.sized(64 + 4 * i) for i in range(8)]
+    for number, frame in enumerate(frames[:6]):
+        key = setups.exact_key(setups.flow_of(frame))
+        stage, action = (0, setups.ACT_EGRESS) if number < 3 else (1, setups.ACT_SESSION)
+        assert (await e.lgs.exact_insert(stage, key, action, number + 1))[0] == enc.ST_OK
+    used = {setups.ACT_NOP, setups.ACT_EGRESS, setups.ACT_SESSION}
+
+    # bring the scrubber to word 128, so the commit load meets the words of the packets later
+    start = await scrub_index(e)
+    await scrub_pass(e, start, (128 - start) % 256 or 256, 1)
+    start = await scrub_index(e)
+
+    # copy 2 is the bank of the packets, copy 1 the bank that the commit loads
+    clean = {}
+    for stage in range(2):
+        for copy in range(3):
+            for word in range(256):
+                clean[(stage, copy, word)] = e.backdoor.read(ACTION, stage, copy, word)
+    locations = []
+    for stage in range(2):
+        others = rng.sample(range(8, 256), 24)
+        words = {2: sorted(used) + others[:8], 0: [1, 3] + others[4:12], 1: [2, 3, 5, 6] + others[8:16]}
+        for copy, chosen in words.items():
+            locations += [(ACTION, stage, copy, word) for word in chosen]
+    for location in locations:
+        await plant(e, location, bit=rng.randrange(e.backdoor.width(ACTION)))
+    shadow_flipped = {(loc[1], loc[3]): e.backdoor.flipped[loc] for loc in locations if loc[2] == 0}
+    await clear_ecc(e)
+
+    # commit with the scrubber at interval 2 and traffic on every port
+    traffic = Traffic(e, frames, 52)
+    cocotb.start_soon(traffic.run())
+    await e.harness.cycles(100)
+    await e.lgs.write(regs.SCRUB_INTERVAL, 2)
+    epoch = await e.lgs.commit()
+    await e.lgs.wait_commit_done()
+    await e.lgs.write(regs.SCRUB_INTERVAL, 0)
+    during = (await scrub_index(e) - start) % SCRUB_WRAP
+    await e.harness.cycles(400)
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+    e.checks.expect("epoch after the commit", 2, epoch)
+    dut._log.info("%d scrub slots while the commit ran, %d frames", during, traffic.sent)
+
+    # the loaded bank holds every shadow word corrected
+    loaded_wrong, propagated, damaged = [], 0, 0
+    for stage in range(2):
+        for word in range(256):
+            bank = e.backdoor.read(ACTION, stage, 1, word)
+            shadow = clean[(stage, 0, word)]
+            if bank == shadow_flipped.get((stage, word)):
+                propagated += 1
+            elif bank != shadow:
+                loaded_wrong.append((stage, word))
+            for copy, want in ((0, shadow), (1, shadow), (2, clean[(stage, 2, word)])):
+                damaged += e.backdoor.read(ACTION, stage, copy, word) != want
+    dut._log.info("after the commit: %d damaged copies, %d bank words loaded with the shadow's error",
+                  damaged, propagated)
+    e.checks.expect("bank words after the load that differ from the shadow word", [], loaded_wrong[:8])
+    e.checks.expect("bank words loaded with the shadow's single-bit error", 0, propagated)
+    new_epoch = sum(1 for pkt in e.model.packets.values() if pkt.epoch == epoch & 1)
+    dut._log.info("%d packets of the new epoch", new_epoch)
+    e.checks.expect("packets of the new epoch after the commit", True, new_epoch > 0)
+    before = await ecc_counts(e)
+    e.checks.expect("ECC_DBE with single-bit errors only", 0, before[1])
+
+    # one further pass without traffic corrects every copy, one event each
+    begin = await scrub_index(e)
+    await scrub_pass(e, begin, 256, 1)
+    left = [(stage, copy, word) for stage in range(2) for copy in range(3) for word in range(256)
+            if e.backdoor.read(ACTION, stage, copy, word) != clean[(stage, 0 if copy < 2 else 2, word)]]
+    e.checks.expect("damaged action copies after a further pass", [], left[:8])
+    after = await ecc_counts(e)
+    e.checks.expect("events of the further pass: ECC_SBE, ECC_DBE increase", (damaged, 0),
+                    (after[0] - before[0], after[1] - before[1]))
+    e.checks.expect("irq_o with single-bit errors only", 0, await irq_level(e))
+    await send_and_drain(e, frames)
+    await e.finish()
+    e.checks.done()
+
+
+# exact write-backs against cuckoo searches
+
+
+def random_keys_avoiding(e, rng, count, damaged):
+    keys = []
+    while len(keys) < count:
+        key = rng.getrandbits(128).to_bytes(16, "little")
+        if not any((way, slot) in damaged for way, slot in enumerate(e.backdoor.exact_slots(key))):
+            keys.append(key)
+    return keys
+
+
+async def insert_batches(e, stage_keys, data, statuses, size=5):
+    """Inserts of (stage, key) pairs, `size` at a time, so that the engine runs them back to back."""
+    for first in range(0, len(stage_keys), size):
+        descriptors = []
+        for stage, key in stage_keys[first:first + size]:
+            descriptors += enc.exact_insert(stage, key, setups.ACT_EGRESS, data)
+        for rsp in await e.lgs.run(descriptors, batch=3 * size):
+            if rsp.opcode == enc.OP_EXACT_INSERT:
+                statuses.append((rsp.name, rsp.moves))
+
+
+@cocotb.test()
+async def scrub_write_backs_during_searches(dut):
+    """Every slot of a run of each way holds a single-bit error while inserts into a well filled
+    table search and move back to back: each pass at interval 1 corrects them all, and installed
+    keys that move are never missed."""
+    e = await bring_up(dut, 53, [setups.lookup_program])
+    rng = random.Random(53)
+    maker = FrameMaker(53)
+    depth = e.params["EXACT_DEPTH"]
+    start = await scrub_index(e)
+    run = [(start + offset) % depth for offset in range(16, 64)]
+    damaged = {(way, slot) for way in range(4) for slot in run}
+
+    # traffic looks up keys that are installed and may move
+    frames = []
+    while len(frames) < 8:
+        frame = maker.sized(64 + 4 * len(frames))
+        key = setups.exact_key(setups.flow_of(frame))
+        if not any((way, slot) in damaged for way, slot in enumerate(e.backdoor.exact_slots(key))):
+            frames.append(frame)
+            for stage in range(2):
+                assert (await e.lgs.exact_insert(stage, key, setups.ACT_EGRESS, len(frames)))[0] == enc.ST_OK
+
+    # both tables filled to about 85 percent of the clean slots
+    statuses = []
+    fill = random_keys_avoiding(e, rng, 2 * 700, damaged)
+    await insert_batches(e, [(n % 2, key) for n, key in enumerate(fill)], 0x77, statuses)
+    dut._log.info("fill: %d inserts, %d with moves, statuses %s", len(statuses),
+                  sum(1 for _, moves in statuses if moves), sorted({name for name, _ in statuses}))
+
+    traffic = Traffic(e, frames, 53)
+    cocotb.start_soon(traffic.run())
+    moved = []
+    for round_number in range(3):
+        start = await scrub_index(e)
+        locations = []
+        for stage in range(2):
+            for way, slot in sorted(damaged):
+                locations.append(await plant(e, (EXACT, stage, way, slot), bit=rng.randrange(169)))
+        await clear_ecc(e)
+
+        more = random_keys_avoiding(e, rng, 2 * 15, damaged)
+        during = []
+        task = cocotb.start_soon(insert_batches(e, [(n % 2, key) for n, key in enumerate(more)], 0x78, during))
+        await e.harness.cycles(60)
+        first = e.harness.cycle
+        issued = await scrub_pass(e, start, depth, 1)
+        in_pass = list(during)
+        await task
+        moved += [moves for _, moves in in_pass if moves]
+        dut._log.info("round %d: %d scrub slots, %d inserts in the pass, moves %s", round_number, issued,
+                      len(in_pass), [moves for _, moves in in_pass])
+
+        seen = [slot.index for slot in scrub_slots_since(e, first)]
+        e.checks.expect(f"round {round_number}: scrub indices skipped or repeated", [],
+                        [(a, b) for a, b in zip(seen, seen[1:]) if (b - a) % SCRUB_WRAP != 1][:8])
+        left = sorted(loc for loc in locations if e.backdoor.read(*loc) != e.backdoor.original(loc))
+        e.checks.expect(f"round {round_number}: single-bit errors left after one pass against searches", [],
+                        left[:8])
+        await check_counts(e, f"round {round_number}: {len(locations)} single-bit errors in runs of every way",
+                           len(locations), 0)
+        e.backdoor.forget()
+
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+    dut._log.info("%d inserts with moves during the passes, %d frames", len(moved), traffic.sent)
+    e.checks.expect("inserts with moves while the passes ran", True, len(moved) > 0)
+    await e.finish()
+    e.checks.done()

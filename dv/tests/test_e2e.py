@@ -5,10 +5,12 @@ TESTS = ["header_stacks", "exact_and_tcam", "register_back_to_back", "counter_cl
          "commit_in_flight", "malformed_mixed", "tm_backpressure", "reset_under_traffic",
          "syn_counter_program", "ecmp_program", "random_program", "vxlan_acl_program",
          "meter_classes_program", "vxlan_checksums_both_levels", "cuckoo_move_lookups",
-         "parse_budget_edges", "keep_zero_tlast"]
+         "parse_budget_edges", "keep_zero_tlast", "vxlan_checksum_rewrites"]
+# the refill bound of the stash drain case is derived for 256-entry ways
+EXACT_DEPTH_256_TESTS = ["exact_stash_drain"]
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", TESTS + EXACT_DEPTH_256_TESTS)
 def test_e2e_two_stages(testcase):
     run_top("tb_e2e", "top_s2", testcase=testcase)
 

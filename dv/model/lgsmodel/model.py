@@ -1,6 +1,7 @@
 from collections import deque
 from dataclasses import dataclass, field
 
+from . import ecc
 from . import encoder as enc
 from . import phv as P
 from .calls import Firmware
@@ -204,6 +205,18 @@ class Model:
         self.epoch = (self.epoch + 1) & EPOCH_MASK
         self._replaced = self.config.load(self.epoch & 1)
         self.packets_since_commit = 0
+
+        # the load corrects a single-bit error of a shadow word and keeps an
+        # uncorrectable one uncorrectable in the bank
+        bank = 1 + (self.epoch & 1)
+        for st in self.stages:
+            kinds = st.faults.kind
+            for word in range(S.ACTION_WORDS):
+                kind = kinds.get((ecc.ACTION, ecc.action_index(0, word)))
+                if kind == ecc.DBE:
+                    kinds[(ecc.ACTION, ecc.action_index(bank, word))] = kind
+                else:
+                    kinds.pop((ecc.ACTION, ecc.action_index(bank, word)), None)
         return self.epoch
 
     def exact_insert(self, stage, key, action, data):

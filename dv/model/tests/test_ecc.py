@@ -127,3 +127,19 @@ def test_control_reads_report_and_writes_repair():
     assert m.fw.meter_read(0, 4).status == enc.ST_OK
     assert m.fw.meter_cfg(0, 4, 1, 100, 2, 200).status == enc.ST_OK
     assert counts(m) == (3, 2)
+
+
+def test_commit_corrects_shadow_errors_and_keeps_uncorrectable_ones():
+    m = counting_model()
+    bank = 1 + ((m.epoch + 1) & 1)
+    m.stages[0].plant(ecc.ACTION, ecc.action_index(0, ACTION), ecc.SBE)
+    m.stages[0].plant(ecc.ACTION, ecc.action_index(0, 10), ecc.DBE)
+    m.stages[0].plant(ecc.ACTION, ecc.action_index(bank, 9), ecc.SBE)
+    m.fw.commit()
+    kinds = m.stages[0].faults.kind
+    assert (ecc.ACTION, ecc.action_index(bank, ACTION)) not in kinds
+    assert kinds.get((ecc.ACTION, ecc.action_index(bank, 10))) == ecc.DBE
+    assert (ecc.ACTION, ecc.action_index(bank, 9)) not in kinds
+    assert kinds.get((ecc.ACTION, ecc.action_index(0, ACTION))) == ecc.SBE
+    m.packet(0, FRAME)
+    assert counts(m) == (0, 0)
