@@ -793,6 +793,12 @@ bit of a stored word plants a correctable error. Flipping bits 0 and 1 of a
 stored word plants an uncorrectable one, because bits 0 and 1 always belong to
 the same SECDED codeword.
 
+The top-level simulation builds verilate ``lgs_stage`` once, as a model that
+every stage instance shares. The arrays below ``u_stage`` are then reached
+from the root ``g_stage[s].u_stage.<model>`` instead of ``lgs_top``, where the
+model name is chosen by Verilator and written into the build's hierarchy
+arguments.
+
 Configuration entry formats
 ---------------------------
 

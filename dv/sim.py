@@ -55,12 +55,16 @@ def read_filelist(name):
     return out
 
 
-def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), private=False):
+def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), private=False,
+          hierarchical=False):
     """Build the simulator of build_name unless the same sources are already built there.
 
     With private set, only the signals that a control file in extra_sources makes public are
     visible to the testbench (besides arrays marked public in the RTL and the decoder signals
     of dv/sim.vlt), which makes a large build run several times faster.
+
+    With hierarchical set, the blocks of dv/hier.vlt are verilated once each as separate
+    models, which every instance then shares.
     """
     # compile jobs at a time; the C++ is split into more, smaller files than that to keep
     # the memory of each compile low
@@ -68,6 +72,14 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
     runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
     build_args = SIM_ARGS + (["--no-public-flat-rw"] if private else [])
     sources = [ROOT / "dv" / "sim.vlt"]
+    build_dir = BUILD / build_name
+    if hierarchical:
+        # Without a parameter file, Verilator 5.052 ignores the models of parameterized blocks in
+        # the top-level run and verilates the blocks there again, flat (Verilator issue 7009).
+        # Any file turns the lookup on, so an empty one is given.
+        params_file = build_dir / "hier_params.sv"
+        build_args = build_args + ["--hierarchical", "--hierarchical-params-file", str(params_file)]
+        sources.append(ROOT / "dv" / "hier.vlt")
     for f in filelists:
         sources += read_filelist(f)
     sources += [Path(s) for s in extra_sources]
@@ -82,8 +94,9 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
 
             pytest.skip(f"{build_name} does not compile {mutated}")
 
-    build_dir = BUILD / build_name
     build_dir.mkdir(parents=True, exist_ok=True)
+    if hierarchical:
+        params_file.touch()
     runner = _Verilator()
 
     # one build per source state; parallel test processes share it
@@ -96,6 +109,7 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
         fcntl.flock(lock, fcntl.LOCK_EX)
         if not (stamp.exists() and stamp.read_text() == digest.hexdigest() and (build_dir / toplevel).exists()):
             stamp.unlink(missing_ok=True)
+            (build_dir / "Vtop__hierMkArgs.f").unlink(missing_ok=True)
             runner.build(
                 sources=sources,
                 includes=[RTL / "include"],
@@ -111,10 +125,11 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
 
 
 def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
-        extra_sources=(), seed=1, testcase=None, plusargs=(), private=False):
+        extra_sources=(), seed=1, testcase=None, plusargs=(), private=False, hierarchical=False):
     """Build once per build_name, run test_module, fail on any failed test."""
     runner, build_dir = build(toplevel, filelists, build_name, parameters=parameters,
-                              extra_sources=extra_sources, private=private)
+                              extra_sources=extra_sources, private=private,
+                              hierarchical=hierarchical)
     results = build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"
     # the runner exits when a test fails; the results file then says which
     try:
@@ -127,7 +142,8 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
             seed=seed,
             testcase=testcase,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
-            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)])},
+            extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)]),
+                       "LGS_HIER_BLOCKS": " ".join(hier_blocks(build_dir))},
             results_xml=str(results),
         )
         exit_code = 0
@@ -144,6 +160,19 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     assert not unknown, f"{test_module}: {len(unknown)} of {total} tests failed: {', '.join(unknown)}"
     for name in sorted(failed):
         print(f"known failure: {test_module}.{name}: {known[f'{test_module}.{name}']}")
+
+
+def hier_blocks(build_dir):
+    """module=model pairs of the hierarchical blocks of a build, empty for a flat one.
+
+    The scopes of a block instance sit under a root named after the instance and the model
+    (u_stage.lgs_stage_c). Verilator picks the suffix of the model, so a testbench learns the
+    name from here.
+    """
+    args = Path(build_dir) / "Vtop__hierMkArgs.f"
+    words = args.read_text().split() if args.exists() else []
+    return sorted({"=".join(words[i + 1].split(",")[:2])
+                   for i, word in enumerate(words[:-1]) if word == "--hierarchical-block"})
 
 
 def failed_tests(results_xml):

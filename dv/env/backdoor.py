@@ -1,3 +1,7 @@
+import os
+
+from cocotb import simulator
+from cocotb.handle import _make_sim_object
 from cocotb.triggers import FallingEdge, ReadWrite
 from cocotb.types import LogicArray
 from lgsmodel.crc import exact_index_pair, exact_way_indices
@@ -63,13 +67,24 @@ class Backdoor:
         self.planted = {}
         self.flipped = {}
 
+    def stage(self, stage):
+        """Scope of one stage, which in a hierarchical build is a model of its own."""
+        blocks = dict(pair.split("=") for pair in os.environ.get("LGS_HIER_BLOCKS", "").split())
+        if "lgs_stage" not in blocks:
+            return self.top.g_stage[stage].u_stage
+        name = f"{self.top._path}.g_stage[{stage}].u_stage.{blocks['lgs_stage']}"
+        handle = simulator.get_root_handle(name)
+        if handle is None:
+            raise AttributeError(f"no stage model {name}")
+        return _make_sim_object(handle)
+
     def units(self, table):
         return range({EXACT: EXACT_WAYS, ACTION: ACTION_COPIES}.get(table, 1))
 
     def array(self, table, stage, unit=0):
         key = (table, stage, unit)
         if key not in self._arrays:
-            st = self.top.g_stage[stage].u_stage
+            st = self.stage(stage)
             if table == EXACT:
                 ram = st.u_exact.g_way[unit].u_ram
             elif table == ACTION:

@@ -15,11 +15,22 @@ BUILDS = {
     "top_large": {"NUM_STAGES": 12, "EXACT_DEPTH": 4096, "TCAM_ENTRIES": 256, "SALU_DEPTH": 16384},
 }
 
+# The top builds verilate one stage model that every stage instance shares. Verilated flat,
+# a build takes about 1.9 GB more for each stage, more than the machine has past eight stages.
+HIERARCHICAL = set(BUILDS)
+
+
+def hierarchical(build):
+    """Whether build is verilated hierarchically; LGS_HIERARCHICAL=0 or 1 overrides it."""
+    forced = os.environ.get("LGS_HIERARCHICAL")
+    return build in HIERARCHICAL if forced is None else forced == "1"
+
 
 def top_build(build):
     """Arguments of the build of the top-level testbench with the parameters of build."""
     return dict(toplevel="lgs_tb", filelists=["lgs_top.f"], build_name=build,
-                parameters=BUILDS[build], extra_sources=[TB_PUBLIC, TB], private=True)
+                parameters=BUILDS[build], extra_sources=[TB_PUBLIC, TB], private=True,
+                hierarchical=hierarchical(build))
 
 
 def run_top(test_module, build, testcase=None, seed=1):
