@@ -127,6 +127,19 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
 def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
         extra_sources=(), seed=1, testcase=None, plusargs=(), private=False, hierarchical=False):
     """Build once per build_name, run test_module, fail on any failed test."""
+    # a mutant run may name the test cases that must catch it; every run without them is skipped
+    selected = os.environ.get("LGS_TESTCASE")
+    if selected:
+        import pytest
+
+        source = (Path(test_dir) / f"{test_module}.py").read_text()
+        allowed = [testcase] if isinstance(testcase, str) else testcase
+        names = [name for name in selected.split(",") if f"def {name}(" in source
+                 and (allowed is None or name in allowed)]
+        if not names:
+            pytest.skip(f"{test_module} does not run {selected}")
+        testcase = names
+
     runner, build_dir = build(toplevel, filelists, build_name, parameters=parameters,
                               extra_sources=extra_sources, private=private,
                               hierarchical=hierarchical)

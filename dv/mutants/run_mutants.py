@@ -3,11 +3,13 @@
 A mutant is killed when its test fails with a built simulator (a cycle
 watchdog or an assertion counts). A build error or a wall-clock time-out
 is not a kill. Any survivor that is neither waived nor listed in proved.txt fails the run;
-prove.py runs the proofs of the listed ones.
+prove.py runs the proofs of the listed ones. Every row of regressions.tsv must be killed.
+Row ids given on the command line run only those rows.
 """
 
 import csv
 import os
+import re
 import shutil
 import subprocess
 import sys
@@ -59,6 +61,13 @@ def run_one(row):
     return row["id"], (outcome, time.monotonic() - start)
 
 
+def test_args(row):
+    """The pytest arguments of the row's test, and the cocotb cases named by case=."""
+    words = row["test"].split()
+    cases = [w[len("case="):] for w in words if w.startswith("case=")]
+    return [w for w in words if not w.startswith("case=")], ",".join(cases)
+
+
 def mutate_and_test(row):
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
@@ -70,10 +79,13 @@ def mutate_and_test(row):
     if text is None:
         return "line gone"
     source.write_text(text)
+    args, cases = test_args(row)
     env = dict(os.environ, LGS_BUILD=str(tree / "build"), LGS_MUTATED=row["file"])
+    if cases:
+        env["LGS_TESTCASE"] = cases
     try:
         proc = subprocess.run(
-            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *row["test"].split()],
+            [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *args],
             cwd=tree, env=env, capture_output=True, text=True, timeout=TIMEOUT)
     except subprocess.TimeoutExpired:
         return "timeout"
@@ -88,21 +100,42 @@ def mutate_and_test(row):
     return "killed"
 
 
-def main():
+def failed_cases(row):
+    """The test cases that failed in the row's run, as its pytest log names them."""
+    log = WORK / row["id"] / "pytest.log"
+    text = log.read_text() if log.exists() else ""
+    found = re.findall(r"^E +AssertionError: (\S+): \d+ of \d+ tests failed: (.+)$", text, re.M)
+    return ", ".join(f"{module}.{name}" for module, names in found for name in names.split(", "))
+
+
+def table(name):
+    with (HERE / name).open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def main(selected):
     enabled = listed("enabled.txt")
     waived = listed("waived.txt")
     proved = listed("proved.txt")
-    with (HERE / "mutants.tsv").open() as handle:
-        rows = [r for r in csv.DictReader(handle, delimiter="\t") if r["unit"] in enabled]
-    if not rows:
+    drawn = [r for r in table("mutants.tsv") if r["unit"] in enabled]
+    regressions = table("regressions.tsv")
+    if selected:
+        drawn = [r for r in drawn if r["id"] in selected]
+        regressions = [r for r in regressions if r["id"] in selected]
+        if not drawn and not regressions:
+            print("no row selected")
+            return 1
+    elif not drawn:
         print("no unit enabled for mutants")
         return 1
     jobs = int(os.environ.get("LGS_MUTANT_JOBS", "3"))
-    order = sorted(rows, key=lambda r: FIRST.index(r["unit"]) if r["unit"] in FIRST else len(FIRST))
+    order = sorted(drawn + regressions,
+                   key=lambda r: FIRST.index(r["unit"]) if r["unit"] in FIRST else len(FIRST))
     with ThreadPoolExecutor(jobs) as pool:
         results = dict(pool.map(run_one, order))
+
     bad = 0
-    for row in rows:
+    for row in drawn:
         outcome, seconds = results[row["id"]]
         note = ""
         if outcome in ("line gone", "build error"):
@@ -115,9 +148,20 @@ def main():
             else:
                 bad += 1
         print(f'{row["id"]} {row["unit"]:9} {row["file"]}:{row["line"]} {outcome}{note} {seconds:.0f} s')
-    print(f"mutants: {len(rows) - bad} ok, {bad} not killed")
-    return 1 if bad else 0
+    if drawn:
+        print(f"mutants: {len(drawn) - bad} ok, {bad} not killed")
+
+    # a regression row that is not killed, also one that no longer applies, fails the run
+    missed = 0
+    for row in regressions:
+        outcome, seconds = results[row["id"]]
+        missed += outcome != "killed"
+        note = f" by {failed_cases(row)}" if outcome == "killed" else ""
+        print(f'{row["id"]} {row["kind"]:13} {row["file"]}:{row["line"]} {outcome}{note} {seconds:.0f} s')
+    if regressions:
+        print(f"regressions: {len(regressions) - missed} killed, {missed} not killed")
+    return 1 if bad or missed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(set(sys.argv[1:])))
