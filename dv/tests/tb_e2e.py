@@ -807,14 +807,19 @@ async def exact_stash_drain(dut):
         assert await e.lgs.exact_delete(0, key) == enc.ST_OK
         keys.removed(key)
 
-    # fill to the first StFull
+    # fill to the first StFull; an insert can move a stash key back into a way before it answers
+    watcher = cocotb.start_soon(watch.run())
     while True:
         key, rsp = await insert("fill")
         if rsp.status == enc.ST_FULL:
             break
     first_full = len(keys.installed)
     stash = check_full(backdoor, keys, key)
-    assert sorted(stash) == sorted(keys.stash), "stash keys differ from the inserts that found no way slot"
+    drained_in_fill = {k for _, k in watch.drains}
+    expected = [k for k in keys.stash if k not in drained_in_fill]
+    assert sorted(stash) == sorted(expected), \
+        "stash keys differ from the inserts that found no way slot, less the keys drained since"
+    dut._log.info("%d stash keys drained during the fill", len(drained_in_fill))
     dut._log.info("first StFull at %d of %d entries", first_full, capacity)
 
     # a quarter deleted, with one occupant of a candidate slot of each stash key among them, so
@@ -830,11 +835,11 @@ async def exact_stash_drain(dut):
     keys.stash_share = 0.6
     keys.gap = LINE_RATE_GAP
     await e.harness.cycles(QUIET_CYCLES)
-    watcher = cocotb.start_soon(watch.run())
+    drains_before = len(watch.drains)
     for key in victims:
         await delete(key)
     await e.harness.cycles(DRAIN_WAIT)
-    drained_after_deletes = len(watch.drains)
+    drained_after_deletes = len(watch.drains) - drains_before
     places, stash = check_at_rest(backdoor, keys)
     dut._log.info("%d deletes, %d stash keys drained, %d left in the stash", len(victims),
                   drained_after_deletes, len(stash))
