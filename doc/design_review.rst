@@ -99,9 +99,9 @@ Architecture review
      - The stage budget is 14 cycles and the 200-cycle target is stated for
        eight stages. The built stage takes 16 cycles because of the meter
        colour latency, which the README lists as a known issue.
-     - top level ``tb_targets.latency`` at one and eight stages: 170 cycles
-       at most at eight stages; twelve stages not measured, because the
-       twelve-stage build does not fit the memory of the build machine
+     - top level ``tb_targets.latency`` at one, eight and twelve stages: 169
+       cycles at most at eight stages and 233 at twelve, equal for hits and
+       misses
    * - DR11
      - With 10% budget-exhausting frames the mean is 10.4 steps against eight
        steps per cycle, so only 0.77 frames per cycle are admitted.
@@ -110,7 +110,7 @@ Architecture review
        states the capacity.
      - parse ``test_throughput``; capacity stated in the parser format
        document; top level ``tb_targets.line_rate_budget`` fails at eight
-       stages (0.63 of the offered good rate, ports drop frames for buffer
+       stages (0.635 of the offered good rate, ports drop frames for buffer
        space), a known issue of the README
 
 Second review
@@ -218,6 +218,5 @@ reviewed with the requirements and the changed plan only.
      - medium
      - Lane credits and header rows are 64 up to eight stages and 128 above.
      - deparse ``header_rows_deep`` (twelve stages, 128 frames in flight on
-       one lane); ``tb_targets.line_rate_64`` on the twelve-stage build is
-       not run, because that build does not fit the memory of the build
-       machine
+       one lane); ``tb_targets.line_rate_64`` on the twelve-stage build
+       (10,000 frames in 10,002 cycles, no drop)

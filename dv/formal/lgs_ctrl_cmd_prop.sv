@@ -96,18 +96,10 @@ module lgs_ctrl_cmd_prop
       .rsp_entry_i(rsp_entry)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // firmware pops only a waiting response (PopEmpty_A of lgs_fifo)
   always_comb begin

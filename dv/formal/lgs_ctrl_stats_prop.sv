@@ -58,18 +58,10 @@ module lgs_ctrl_stats_prop
       .rd_data_i (rd_data)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // a stage flags a location exactly when it counts a double-bit error
   // (DbeValid_A of lgs_stage_ecc)

@@ -47,18 +47,10 @@ module lgs_fifo_prop #(
       .track_i(track_i)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // no push when full and no pop when empty (PushFull_A and PopEmpty_A of
   // lgs_fifo, checked at every instance)

@@ -32,18 +32,10 @@ module lgs_rr_arb_prop #(
       .gnt_i    (gnt)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // one grant, to a requester, whenever there is one
   always_comb begin

@@ -43,17 +43,9 @@ module lgs_secded_prop
       .dbe_i      (dbe)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
 endmodule

@@ -18,18 +18,10 @@ module lgs_stage_ecc_prop
       .sum_o (sum)
   );
 
-  // start in reset
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) begin
-      assume (!rst_ni);
-    end
-  end
+  lgs_formal_start u_start (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
 
   // every event once, and the first double-bit error from the top
   always_comb begin
