@@ -11,22 +11,6 @@ bind lgs_ctrl_stats lgs_ctrl_stats_sva #(
     .rd_data_i (rd_data_o)
 );
 
-bind lgs_fifo lgs_fifo_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
-) u_fifo_sva (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (push_i),
-    .wdata_i(wdata_i),
-    .full_i (full_o),
-    .pop_i  (pop_i),
-    .rdata_i(rdata_o),
-    .empty_i(empty_o),
-    .count_i(count_o),
-    .track_i(1'b1)
-);
-
 bind lgs_ctrl_cmd lgs_ctrl_cmd_sva u_cmd_sva (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -8,6 +8,7 @@ FORMAL = HERE.parents[1] / "formal"
 # property checkers bound into the units
 CHECKERS = [
     FORMAL / "lgs_fifo_sva.sv",
+    FORMAL / "lgs_fifo_bind.sv",
     FORMAL / "lgs_rr_arb_sva.sv",
     FORMAL / "lgs_secded_sva.sv",
     FORMAL / "lgs_common_bind.sv",

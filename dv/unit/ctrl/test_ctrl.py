@@ -12,6 +12,7 @@ CHECKERS = [
     FORMAL / "lgs_ctrl_cmd_sva.sv",
     FORMAL / "lgs_ctrl_stats_sva.sv",
     FORMAL / "lgs_fifo_sva.sv",
+    FORMAL / "lgs_fifo_bind.sv",
     FORMAL / "lgs_ctrl_bind.sv",
 ]
 
