@@ -75,7 +75,7 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
     build_dir = BUILD / build_name
     if hierarchical:
         # Without a parameter file, Verilator 5.052 ignores the models of parameterized blocks in
-        # the top-level run and verilates the blocks there again, flat (Verilator issue 7009).
+        # the top-level run and verilates the blocks there again, flat.
         # Any file turns the lookup on, so an empty one is given.
         params_file = build_dir / "hier_params.sv"
         build_args = build_args + ["--hierarchical", "--hierarchical-params-file", str(params_file)]
