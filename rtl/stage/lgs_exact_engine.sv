@@ -87,6 +87,7 @@ module lgs_exact_engine
 
   logic chain_q;
   logic chain_ok;
+  logic place;
   logic chain_start;
   logic chain_end;
   logic [StashIdxW-1:0] chain_idx;
@@ -312,6 +313,7 @@ module lgs_exact_engine
     way_freed   = 1'b0;
     chain_start = 1'b0;
     done_rsp    = '0;
+    place       = 1'b0;
 
     unique case (state_q)
       EngSweep: begin
@@ -360,14 +362,8 @@ module lgs_exact_engine
           if (|cand_bad) begin
             drain_done = 1'b1;
             state_d    = EngIdle;
-          end else if (!(&cand_full_q)) begin
-            first     = 1'b1;
-            first_way = empty_way;
-            step_d    = '0;
-            state_d   = EngWrite;
           end else begin
-            start   = 1'b1;
-            state_d = EngMirror;
+            place = 1'b1;
           end
         end else if (req_q.op == TblDelete) begin
           if (stash_hit_q) begin
@@ -393,14 +389,21 @@ module lgs_exact_engine
           rsp_d.valid  = 1'b1;
           rsp_d.status = StEccError;
           state_d      = EngIdle;
-        end else if (!(&cand_full_q)) begin
-          first     = 1'b1;
-          first_way = empty_way;
-          step_d    = '0;
-          state_d   = EngWrite;
         end else begin
-          start   = 1'b1;
-          state_d = EngMirror;
+          place = 1'b1;
+        end
+
+        // an empty candidate takes the key, otherwise a path is searched
+        if (place) begin
+          if (!(&cand_full_q)) begin
+            first     = 1'b1;
+            first_way = empty_way;
+            step_d    = '0;
+            state_d   = EngWrite;
+          end else begin
+            start   = 1'b1;
+            state_d = EngMirror;
+          end
         end
       end
 
