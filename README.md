@@ -275,10 +275,11 @@ The worst path of `lgs_top` runs from `lgs_ctrl` into `lgs_parse` (+117 ps).
 - The one-hot AND-OR select by bit column is still written three times
   (`lgs_action_pick`, `lgs_action_merge`, `lgs_xbar_slice`).
 - `.ci/run` passed in 59 minutes on this RTL (commit `5f1fef7`; the later
-  commits change only the proof harnesses, the checker bind files, their unit
-  test lists, a comment in `dv/sim.py` and the documents, after which
-  `make formal` and the common and control unit tests were run again and
-  passed): lint 25 minutes alone, then
+  commits change the proof harnesses, the checker bind files, their unit test
+  lists, a comment in `dv/sim.py`, the documents and, in `lgs_exact_engine`,
+  one placement step shared by inserts and drains, after which `make formal`,
+  the common, control, exact and stage unit tests and the engine's mutant rows
+  were run again and passed): lint 25 minutes alone, then
   test 13, elab 3, formal 3 and mutants 21 minutes side by side, against the
   aim of ten minutes. Verilator's lint of the default and the largest build
   takes about 15 and 22 GB, so it cannot run beside the other targets on a
