@@ -1,13 +1,16 @@
 -f rtl/lgs_common.f
 rtl/parse/lgs_parse_pkg.sv
-rtl/parse/lgs_parse_lookup.sv
+rtl/parse/lgs_parse_store.sv
+rtl/parse/lgs_parse_policy.sv
 rtl/parse/lgs_parse_tcam.sv
 rtl/parse/lgs_parse_dispatch.sv
 rtl/parse/lgs_parse_fetch.sv
 rtl/parse/lgs_parse_shift.sv
+rtl/parse/lgs_parse_key.sv
+rtl/parse/lgs_parse_hit.sv
+rtl/parse/lgs_parse_step.sv
 rtl/parse/lgs_parse_place.sv
 rtl/parse/lgs_parse_ctx.sv
-rtl/parse/lgs_parse_step.sv
 rtl/parse/lgs_parse_extract.sv
 rtl/parse/lgs_parse_engine.sv
 rtl/parse/lgs_parse_arbiter.sv

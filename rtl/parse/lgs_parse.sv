@@ -49,27 +49,25 @@ module lgs_parse
     end
   end
 
-  // configuration store and lookups
-  logic                                                     copy;
-  lgs_parse_global_t                                        parse_global;
-  logic              [NumEngines-1:0][            KeyW-1:0] key;
-  logic              [NumEngines-1:0][ParseTcamEntries-1:0] match;
-  logic              [NumEngines-1:0][ParseTcamEntries-1:0] match_q;
-  logic              [NumEngines-1:0]                       hit;
-  lgs_parse_action_t [NumEngines-1:0]                       action;
-  logic              [NumEngines-1:0][     ParseStateW-1:0] policy_state;
-  lgs_policy_e       [NumEngines-1:0]                       policy;
+  // configuration store
+  logic                                                       copy;
+  lgs_parse_global_t                                          parse_global;
+  logic              [ParseTcamEntries-1:0]                   entry_valid;
+  logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_value;
+  logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_mask;
+  lgs_parse_action_t [ParseTcamEntries-1:0]                   entry_action;
+  logic              [      NumEngines-1:0][ParseStateW-1:0] policy_state;
+  lgs_policy_e       [      NumEngines-1:0]                   policy;
 
   lgs_parse_tcam u_tcam (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),
       .copy_i        (copy),
-      .key_i         (key),
-      .match_o       (match),
-      .match_i       (match_q),
-      .hit_o         (hit),
-      .action_o      (action),
+      .valid_o       (entry_valid),
+      .value_o       (entry_value),
+      .mask_o        (entry_mask),
+      .action_o      (entry_action),
       .policy_state_i(policy_state),
       .policy_o      (policy),
       .global_o      (parse_global)
@@ -77,11 +75,12 @@ module lgs_parse
 
   // admission
   logic                           admit_valid;
-  logic             [   CtxW-1:0] admit_ctx;
+  logic             [   TagW-1:0] admit_tag;
   logic             [EngineW-1:0] admit_engine;
   logic             [ LocalW-1:0] admit_local;
   lgs_parse_admit_t               admit;
   logic             [ NumCtx-1:0] ctx_active;
+  logic             [ NumCtx-1:0] ctx_done;
   logic                           release_valid;
   logic             [  PortW-1:0] release_port;
 
@@ -102,12 +101,13 @@ module lgs_parse
       .copy_o         (copy),
       .share_i        (parse_global.share),
       .ctx_active_i   (ctx_active),
+      .ctx_done_i     (ctx_done),
       .release_valid_i(release_valid),
       .release_port_i (release_port),
       .admit_valid_o  (admit_valid),
-      .admit_ctx_o    (admit_ctx),
       .admit_engine_o (admit_engine),
       .admit_local_o  (admit_local),
+      .admit_tag_o    (admit_tag),
       .admit_o        (admit),
       .admit_bank_o   (admit_bank_o)
   );
@@ -121,7 +121,7 @@ module lgs_parse
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .admit_valid_i (admit_valid),
-      .admit_ctx_i   (admit_ctx),
+      .admit_tag_i   (admit_tag),
       .admit_port_i  (admit.port),
       .admit_len_i   (admit.len),
       .admit_ptr_i   (admit.ptr),
@@ -134,7 +134,6 @@ module lgs_parse
   );
 
   // engines
-  logic              [NumCtx-1:0]            ctx_done;
   logic              [NumCtx-1:0][PortW-1:0] ctx_port;
   logic              [NumCtx-1:0][ SeqW-1:0] ctx_seq;
   lgs_parse_result_t [NumCtx-1:0]            ctx_result;
@@ -150,11 +149,10 @@ module lgs_parse
         .alloc_i       (admit),
         .init_i        (parse_global.init),
         .win_wr_i      (win_wr),
-        .key_o         (key[e]),
-        .match_i       (match[e]),
-        .match_o       (match_q[e]),
-        .hit_i         (hit[e]),
-        .action_i      (action[e]),
+        .entry_valid_i (entry_valid),
+        .entry_value_i (entry_value),
+        .entry_mask_i  (entry_mask),
+        .entry_action_i(entry_action),
         .policy_state_o(policy_state[e]),
         .policy_i      (policy[e]),
         .active_o      (ctx_active[e*CtxPerEngine+:CtxPerEngine]),

@@ -8,24 +8,19 @@ module lgs_parse_ctx
     input  logic                                       rst_ni,
     input  logic                                       alloc_i,
     input  lgs_parse_admit_t                           admit_i,
-    input  lgs_parse_init_t                            init_i,
     input  logic                                       win_we_i,
     input  logic                [   WordIdxW-1:0]      win_word_i,
     input  logic                [   BufWordW-1:0]      win_data_i,
-    input  logic                                       step_i,
-    // the engine decodes the context of a write, and the run and field extracts arrive placed
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_parse_wb_t                              wb_i,
-    input  logic                                       kill_i,
     input  logic                                       apply_i,
     input  logic                                       last_i,
-    input  lgs_parse_apply_t                           apply_data_i,
+    // the engine decodes the context of an update
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lgs_parse_update_t                          apply_data_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lgs_parse_write_t                           write_i,
     input  logic                                       free_i,
     output logic                                       active_o,
     output logic                                       done_o,
-    output logic                                       term_o,
     output lgs_parse_ctx_view_t                        view_o,
     output logic                [WindowBytes-1:0][7:0] window_o,
     output logic                [      PortW-1:0]      port_o,
@@ -35,16 +30,11 @@ module lgs_parse_ctx
 
   // control
   logic                                           active_q;
-  logic                                           term_q;
+  logic                                           ready_q;
   logic                                           done_q;
+  lgs_slot_kind_e                                 kind_q;
   logic             [ WordCountW-1:0]             words_need_q;
   logic             [ WordCountW-1:0]             words_got_q;
-  logic             [ParseStateW-1:0]             state_q;
-  logic             [    CursorW-1:0]             cursor_q;
-  logic             [       PosW-1:0]             pos0_q;
-  logic             [       PosW-1:0]             pos1_q;
-  logic             [      StepW-1:0]             steps_q;
-  logic             [  NumStacks-1:0][DepthW-1:0] depth_q;
   lgs_parse_admit_t                               admit_q;
   logic             [    CursorW-1:0]             limit_q;
   lgs_perr_e                                      perr_q;
@@ -69,6 +59,19 @@ module lgs_parse_ctx
     alloc_words = WordCountW'((alloc_limit + CursorW'(BufWordBytes - 1)) >> $clog2(BufWordBytes));
   end
 
+  // slot kind of the finished frame
+  lgs_slot_kind_e slot_kind;
+
+  always_comb begin
+    if ((apply_data_i.perr == PerrNone) || (apply_data_i.policy == PolicyContinue)) begin
+      slot_kind = SlotPkt;
+    end else if (apply_data_i.policy == PolicyCpu) begin
+      slot_kind = SlotPunt;
+    end else begin
+      slot_kind = SlotDrop;
+    end
+  end
+
   // level a checksum role writes: an ip header after an outer l4 header opens the inner level
   logic [CsumLevelW-1:0] role_level;
 
@@ -83,16 +86,11 @@ module lgs_parse_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q      <= 1'b0;
-      term_q        <= 1'b0;
+      ready_q       <= 1'b0;
       done_q        <= 1'b0;
+      kind_q        <= SlotNone;
       words_need_q  <= '0;
       words_got_q   <= '0;
-      state_q       <= '0;
-      cursor_q      <= '0;
-      pos0_q        <= '0;
-      pos1_q        <= '0;
-      steps_q       <= '0;
-      depth_q       <= '0;
       admit_q       <= '0;
       limit_q       <= '0;
       perr_q        <= PerrNone;
@@ -102,16 +100,11 @@ module lgs_parse_ctx
       csum_q        <= '0;
     end else if (alloc_i) begin
       active_q      <= 1'b1;
-      term_q        <= 1'b0;
+      ready_q       <= 1'b0;
       done_q        <= 1'b0;
+      kind_q        <= SlotNone;
       words_need_q  <= alloc_words;
       words_got_q   <= '0;
-      state_q       <= init_i.state;
-      cursor_q      <= '0;
-      pos0_q        <= PosW'(init_i.off0);
-      pos1_q        <= PosW'(init_i.off1);
-      steps_q       <= '0;
-      depth_q       <= '0;
       admit_q       <= admit_i;
       limit_q       <= alloc_limit;
       perr_q        <= PerrNone;
@@ -122,21 +115,9 @@ module lgs_parse_ctx
     end else begin
       if (win_we_i) begin
         words_got_q <= words_got_q + 1'b1;
-      end
-
-      // step results
-      if (step_i && wb_i.hit) begin
-        state_q  <= wb_i.state;
-        cursor_q <= wb_i.cursor;
-        pos0_q   <= wb_i.pos0;
-        pos1_q   <= wb_i.pos1;
-        steps_q  <= steps_q + 1'b1;
-        if (wb_i.stack_en) begin
-          depth_q[wb_i.stack_id] <= wb_i.depth;
+        if (words_got_q + 1'b1 == words_need_q) begin
+          ready_q <= 1'b1;
         end
-      end
-      if ((step_i && wb_i.last) || kill_i) begin
-        term_q <= 1'b1;
       end
 
       // checksum records
@@ -161,12 +142,15 @@ module lgs_parse_ctx
       // finished frame, and its release, which can fall in the same cycle
       if (last_i) begin
         done_q        <= 1'b1;
+        ready_q       <= 1'b0;
+        kind_q        <= slot_kind;
         perr_q        <= apply_data_i.perr;
         policy_q      <= apply_data_i.policy;
         payload_off_q <= apply_data_i.payload_off;
       end
       if (free_i) begin
         active_q <= 1'b0;
+        ready_q  <= 1'b0;
         done_q   <= 1'b0;
       end
     end
@@ -204,37 +188,21 @@ module lgs_parse_ctx
 
   // step view
   always_comb begin
-    view_o.ready     = active_q && !term_q && (words_got_q == words_need_q);
-    view_o.state     = state_q;
-    view_o.cursor    = cursor_q;
-    view_o.pos0      = pos0_q;
-    view_o.pos1      = pos1_q;
+    view_o.ready     = ready_q;
     view_o.limit     = limit_q;
-    view_o.steps     = steps_q;
-    view_o.depth     = depth_q;
     view_o.frame_len = admit_q.len;
   end
 
   assign window_o = window_q;
   assign active_o = active_q;
-  assign term_o   = term_q;
   assign port_o   = admit_q.port;
   assign seq_o    = admit_q.seq;
-
-  // a frame can be chosen for output in the cycle its last step is applied, because the
-  // arbiter reads the context one cycle later
-  assign done_o   = done_q || last_i;
+  assign done_o   = done_q;
 
   // finished slot
   always_comb begin
     result_o = '0;
-    if (perr_q == PerrNone || policy_q == PolicyContinue) begin
-      result_o.kind = SlotPkt;
-    end else if (policy_q == PolicyCpu) begin
-      result_o.kind = SlotPunt;
-    end else begin
-      result_o.kind = SlotDrop;
-    end
+    result_o.kind        = kind_q;
     result_o.epoch       = admit_q.epoch;
     result_o.port        = admit_q.port;
     result_o.policy      = policy_q;
@@ -262,11 +230,10 @@ module lgs_parse_ctx
   end
 
   `LGS_ASSERT_NEVER(AllocBusy_A, alloc_i && active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_o, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(WindowIdle_A, win_we_i && !active_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(WindowOverrun_A, win_we_i && (words_got_q == words_need_q), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(StepOnIdle_A, step_i && !active_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ApplyOnIdle_A, (apply_i || last_i) && (!active_q || done_q), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(BudgetOverrun_A, step_i && steps_q >= StepW'(ParseBudget), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ApplyUnfilled_A, (apply_i || last_i) && !ready_q, clk_i, !rst_ni)
 
 endmodule

@@ -23,12 +23,13 @@ module lgs_parse_dispatch
     output logic                                        copy_o,
     input  logic             [NumPorts-1:0][ShareW-1:0] share_i,
     input  logic             [  NumCtx-1:0]             ctx_active_i,
+    input  logic             [  NumCtx-1:0]             ctx_done_i,
     input  logic                                        release_valid_i,
     input  logic             [   PortW-1:0]             release_port_i,
     output logic                                        admit_valid_o,
-    output logic             [    CtxW-1:0]             admit_ctx_o,
     output logic             [ EngineW-1:0]             admit_engine_o,
     output logic             [  LocalW-1:0]             admit_local_o,
+    output logic             [    TagW-1:0]             admit_tag_o,
     output lgs_parse_admit_t                            admit_o,
     output logic                                        admit_bank_o
 );
@@ -42,50 +43,103 @@ module lgs_parse_dispatch
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
   disp_state_e                               state_q;
+  disp_state_e                               state_d;
+  logic                                      busy_q;
   logic        [NumPorts-1:0][  CreditW-1:0] credit_q;
   logic        [NumPorts-1:0][CtxCountW-1:0] in_use_q;
   logic        [NumPorts-1:0][     SeqW-1:0] seq_q;
-  logic                                      last_valid_q;
-  logic        [   PortW-1:0]                last_port_q;
 
-  // commit pause
+  // inputs are registered, so a popped descriptor is still seen for two cycles after the
+  // admission and its port sits out those cycles
+  lgs_frame_desc_t [NumPorts-1:0] desc_q;
+  logic            [NumPorts-1:0] desc_valid_q;
+  logic                           enable_q;
+  logic                           epoch_q;
+  logic            [NumPorts-1:0] recent1_q;
+  logic            [NumPorts-1:0] recent2_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= DispRun;
+      desc_q       <= '0;
+      desc_valid_q <= '0;
+      enable_q     <= 1'b0;
+      epoch_q      <= 1'b0;
     end else begin
-      unique case (state_q)
-        DispRun:   if (commit_i.load) state_q <= DispDrain;
-        DispDrain: if (ctx_active_i == '0) state_q <= DispHold;
-        DispHold:  if (commit_i.switch_epoch) state_q <= DispRun;
-        default:   state_q <= DispRun;
-      endcase
+      desc_q       <= desc_i;
+      desc_valid_q <= desc_valid_i;
+      enable_q     <= enable_i;
+      epoch_q      <= epoch_i;
     end
   end
 
-  assign commit_busy_o = (state_q == DispDrain);
-  assign copy_o        = (state_q == DispDrain) && (ctx_active_i == '0);
+  // registered admission, stamped with the cycle of the pop
+  logic                           admit_valid_q;
+  logic             [EngineW-1:0] admit_engine_q;
+  logic             [ LocalW-1:0] admit_local_q;
+  logic             [   CtxW-1:0] admit_flat_q;
+  lgs_parse_admit_t               admit_q;
+  logic             [NumPorts-1:0] pop_q;
 
-  // context choice: the engine with the fewest contexts in use
-  logic [NumEngines-1:0][LocalCountW-1:0] engine_load;
-  logic [NumEngines-1:0][LocalCountW-1:0] tree_load;
+  // commit pause, until no context is in use or about to be
+  logic                           empty;
+
+  assign empty = (ctx_active_i == '0) && !admit_valid_q;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DispRun:   if (commit_i.load) state_d = DispDrain;
+      DispDrain: if (empty) state_d = DispHold;
+      DispHold:  if (commit_i.switch_epoch) state_d = DispRun;
+      default:   state_d = DispRun;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= DispRun;
+      busy_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      busy_q  <= state_d == DispDrain;
+    end
+  end
+
+  assign commit_busy_o = busy_q;
+  assign copy_o        = (state_q == DispDrain) && empty;
+
+  // engine choice: the fewest contexts started or waiting to start, among engines with a free
+  // context and fewer than two per step slot
+  logic [  NumCtx-1:0]                    taken_ctx;
+  logic [NumEngines-1:0][      LoadW-1:0] engine_load;
+  logic [NumEngines-1:0]                  engine_ok;
+  logic [NumEngines-1:0][      LoadW:0]   tree_load;
   logic [NumEngines-1:0][    EngineW-1:0] tree_idx;
   logic [   EngineW-1:0]                  engine_pick;
   logic [    LocalW-1:0]                  local_pick;
-  logic                                   ctx_free;
+  logic                                   ctx_ok;
 
   always_comb begin
-    ctx_free = !(&ctx_active_i);
+    for (int c = 0; c < NumCtx; c++) begin
+      taken_ctx[c] = ctx_active_i[c] || (admit_valid_q && (admit_flat_q == CtxW'(c)));
+    end
     for (int e = 0; e < NumEngines; e++) begin
-      engine_load[e] = '0;
+      logic [LocalCountW-1:0] count;
+      logic                   spare;
+      count = '0;
+      spare = 1'b0;
       for (int l = 0; l < CtxPerEngine; l++) begin
-        engine_load[e] = engine_load[e] + LocalCountW'(ctx_active_i[e*CtxPerEngine+l]);
+        count = count + LocalCountW'(taken_ctx[e*CtxPerEngine+l] && !ctx_done_i[e*CtxPerEngine+l]);
+        spare |= !taken_ctx[e*CtxPerEngine+l];
       end
+      engine_load[e] = (count > LocalCountW'(EngineLoadMax)) ? LoadW'(EngineLoadMax) : LoadW'(count);
+      engine_ok[e]   = spare && (count < LocalCountW'(EngineLoadMax));
     end
 
-    // minimum tree, the lower engine wins a tie
-    tree_load = engine_load;
+    // minimum tree, the lower engine wins a tie, an engine that cannot take a frame is last
     for (int e = 0; e < NumEngines; e++) begin
-      tree_idx[e] = EngineW'(e);
+      tree_load[e] = engine_ok[e] ? {1'b0, engine_load[e]} : {1'b1, LoadW'(0)};
+      tree_idx[e]  = EngineW'(e);
     end
     for (int width = NumEngines; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
@@ -99,9 +153,10 @@ module lgs_parse_dispatch
       end
     end
     engine_pick = tree_idx[0];
+    ctx_ok      = !tree_load[0][LoadW];
     local_pick  = '0;
     for (int l = CtxPerEngine - 1; l >= 0; l--) begin
-      if (!ctx_active_i[CtxW'(engine_pick*CtxPerEngine)+CtxW'(l)]) local_pick = LocalW'(l);
+      if (!taken_ctx[int'(engine_pick)*CtxPerEngine+l]) local_pick = LocalW'(l);
     end
   end
 
@@ -113,10 +168,11 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_i && (state_q == DispRun) && desc_valid_i[p] && ctx_free &&
+      eligible[p] = enable_q && (state_q == DispRun) && !commit_i.load && desc_valid_q[p] &&
+                    ctx_ok &&
                     (credit_q[p] != '0) &&
                     (in_use_q[p] < CtxCountW'(share_i[p])) &&
-                    !(last_valid_q && (last_port_q == PortW'(p)));
+                    !recent1_q[p] && !recent2_q[p];
     end
   end
 
@@ -131,20 +187,7 @@ module lgs_parse_dispatch
       .gnt_idx_o(grant_idx)
   );
 
-  assign admit              = |eligible;
-  assign desc_pop_o         = grant;
-
-  assign admit_valid_o      = admit;
-  assign admit_ctx_o        = CtxW'(engine_pick * CtxPerEngine) + CtxW'(local_pick);
-  assign admit_engine_o     = engine_pick;
-  assign admit_local_o      = local_pick;
-  assign admit_o.port       = grant_idx;
-  assign admit_o.seq        = seq_q[grant_idx];
-  assign admit_o.epoch      = epoch_i;
-  assign admit_o.ts_ingress = time_i;
-  assign admit_o.len        = desc_i[grant_idx].len;
-  assign admit_o.ptr        = desc_i[grant_idx].ptr;
-  assign admit_bank_o       = epoch_i;
+  assign admit = |eligible;
 
   // per-port counters
   logic [NumPorts-1:0] taken;
@@ -162,20 +205,45 @@ module lgs_parse_dispatch
       for (int p = 0; p < NumPorts; p++) begin
         credit_q[p] <= CreditW'(Credits);
       end
-      in_use_q     <= '0;
-      seq_q        <= '0;
-      last_valid_q <= 1'b0;
-      last_port_q  <= '0;
+      in_use_q       <= '0;
+      seq_q          <= '0;
+      recent1_q      <= '0;
+      recent2_q      <= '0;
+      pop_q          <= '0;
+      admit_valid_q  <= 1'b0;
+      admit_engine_q <= '0;
+      admit_local_q  <= '0;
+      admit_flat_q   <= '0;
+      admit_q        <= '0;
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         credit_q[p] <= credit_q[p] - CreditW'(taken[p]) + CreditW'(credit_return_i[p]);
         in_use_q[p] <= in_use_q[p] + CtxCountW'(taken[p]) - CtxCountW'(released[p]);
         if (taken[p]) seq_q[p] <= seq_q[p] + 1'b1;
       end
-      last_valid_q <= admit;
-      last_port_q  <= grant_idx;
+      recent1_q              <= taken;
+      recent2_q              <= recent1_q;
+      pop_q                  <= taken;
+      admit_valid_q          <= admit;
+      admit_engine_q         <= engine_pick;
+      admit_local_q          <= local_pick;
+      admit_flat_q           <= CtxW'(int'(engine_pick) * CtxPerEngine) + CtxW'(local_pick);
+      admit_q.port           <= grant_idx;
+      admit_q.seq            <= seq_q[grant_idx];
+      admit_q.epoch          <= epoch_q;
+      admit_q.ts_ingress     <= time_i + 1'b1;
+      admit_q.len            <= desc_q[grant_idx].len;
+      admit_q.ptr            <= desc_q[grant_idx].ptr;
     end
   end
+
+  assign desc_pop_o     = pop_q;
+  assign admit_valid_o  = admit_valid_q;
+  assign admit_engine_o = admit_engine_q;
+  assign admit_local_o  = admit_local_q;
+  assign admit_tag_o    = {admit_engine_q, admit_local_q};
+  assign admit_o        = admit_q;
+  assign admit_bank_o   = admit_q.epoch;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
     `LGS_ASSERT(CreditMax_A, credit_q[p] <= CreditW'(Credits), clk_i, !rst_ni)
@@ -189,12 +257,11 @@ module lgs_parse_dispatch
   end
   `LGS_ASSERT_NEVER(CreditUnderflow_A, admit && (credit_q[grant_idx] == '0), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(PopEmpty_A, (desc_pop_o & ~desc_valid_i) != '0, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(AdmitBusyCtx_A, admit && ctx_active_i[admit_ctx_o], clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(AdmitBusyCtx_A, admit_valid_q && ctx_active_i[admit_flat_q], clk_i, !rst_ni)
   `LGS_ASSERT_INIT(EnginesPowerOfTwo_A, (NumEngines & (NumEngines - 1)) == 0)
   `LGS_ASSERT_INIT(CreditsFit_A, Credits <= LaneCreditsMax)
+  `LGS_ASSERT_INIT(LoadFits_A, EngineLoadMax <= CtxPerEngine)
   `LGS_ASSERT(OnePop_A, $onehot0(desc_pop_o), clk_i, !rst_ni)
-  `LGS_ASSERT(PortNotTwice_A, admit && $past(admit) |-> grant_idx != $past(grant_idx), clk_i,
-              !rst_ni)
   `LGS_ASSERT(NoAdmitPaused_A, state_q != DispRun |-> !admit, clk_i, !rst_ni)
 
 endmodule

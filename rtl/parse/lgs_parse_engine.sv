@@ -12,11 +12,10 @@ module lgs_parse_engine
     input  lgs_parse_admit_t                                    alloc_i,
     input  lgs_parse_init_t                                     init_i,
     input  lgs_parse_win_wr_t [        NumPorts-1:0]            win_wr_i,
-    output logic              [            KeyW-1:0]            key_o,
-    input  logic              [ParseTcamEntries-1:0]            match_i,
-    output logic              [ParseTcamEntries-1:0]            match_o,
-    input  logic                                                hit_i,
-    input  lgs_parse_action_t                                   action_i,
+    input  logic              [ParseTcamEntries-1:0]            entry_valid_i,
+    input  logic              [ParseTcamEntries-1:0][KeyW-1:0]  entry_value_i,
+    input  logic              [ParseTcamEntries-1:0][KeyW-1:0]  entry_mask_i,
+    input  lgs_parse_action_t [ParseTcamEntries-1:0]            entry_action_i,
     output logic              [     ParseStateW-1:0]            policy_state_o,
     input  lgs_policy_e                                         policy_i,
     output logic              [    CtxPerEngine-1:0]            active_o,
@@ -28,13 +27,17 @@ module lgs_parse_engine
 );
 
   lgs_parse_ctx_view_t [CtxPerEngine-1:0]                       view;
-  logic                [CtxPerEngine-1:0]                       term;
+  lgs_parse_loop_t     [CtxPerEngine-1:0]                       loop;
   logic                [CtxPerEngine-1:0][WindowBytes-1:0][7:0] window;
-  lgs_parse_wb_t                                                wb;
+  logic                                                         pick_valid;
+  logic                [      LocalW-1:0]                       pick;
+  lgs_parse_key_t                                               key;
+  lgs_parse_read_t                                              read;
   lgs_parse_step_t                                              step;
   logic                                                         kill;
   logic                [      LocalW-1:0]                       kill_ctx;
   lgs_parse_apply_t                                             apply;
+  lgs_parse_update_t                                            update;
   lgs_parse_write_t                                             write;
 
   // window word addressed to this engine, at most one per cycle because the fetch unit never
@@ -45,51 +48,76 @@ module lgs_parse_engine
   always_comb begin
     win = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      win_writers[p] = win_wr_i[p].valid && (win_wr_i[p].ctx[CtxW-1:LocalW] == engine_i);
+      win_writers[p] = win_wr_i[p].valid && (win_wr_i[p].ctx[TagW-1:LocalW] == engine_i);
       if (win_writers[p]) begin
         win = win_wr_i[p];
       end
     end
   end
 
-  // lookup and step
-  lgs_parse_step u_step (
+  // key and compare
+  lgs_parse_key u_key (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pick_valid_i (pick_valid),
+      .pick_i       (pick),
+      .loop_i       (loop),
+      .view_i       (view),
+      .window_i     (window),
+      .entry_valid_i(entry_valid_i),
+      .entry_value_i(entry_value_i),
+      .entry_mask_i (entry_mask_i),
+      .key_o        (key)
+  );
+
+  // first hit
+  lgs_parse_hit u_hit (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .view_i  (view),
-      .term_i  (term),
-      .window_i(window),
-      .key_o   (key_o),
-      .match_i (match_i),
-      .match_o (match_o),
-      .hit_i   (hit_i),
-      .action_i(action_i),
-      .wb_o    (wb),
-      .step_o  (step)
+      .key_i   (key),
+      .action_i(entry_action_i),
+      .read_o  (read)
   );
+
+  // use of the entry and the loop-carried state
+  lgs_parse_step u_step (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(alloc_valid_i),
+      .alloc_ctx_i  (alloc_ctx_i),
+      .init_i       (init_i),
+      .view_i       (view),
+      .key_i        (key),
+      .read_i       (read),
+      .kill_i       (kill),
+      .kill_ctx_i   (kill_ctx),
+      .pick_valid_o (pick_valid),
+      .pick_o       (pick),
+      .loop_o       (loop),
+      .step_o       (step)
+  );
+
+  assign policy_state_o = step.state;
 
   // checks, window reads and sums
   lgs_parse_extract u_extract (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .step_i        (step),
-      .window_i      (window),
-      .kill_o        (kill),
-      .kill_ctx_o    (kill_ctx),
-      .policy_state_o(policy_state_o),
-      .policy_i      (policy_i),
-      .apply_o       (apply)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .step_i    (step),
+      .window_i  (window),
+      .kill_o    (kill),
+      .kill_ctx_o(kill_ctx),
+      .policy_i  (policy_i),
+      .apply_o   (apply)
   );
 
   // placement into the phv
   lgs_parse_place u_place (
-      .run_data_i (apply.run_data),
-      .run_bytes_i(apply.run_bytes),
-      .dst_i      (apply.dst),
-      .fx_en_i    (apply.fx_en),
-      .fx_dst_i   (apply.fx_dst),
-      .fx_value_i (apply.fx_value),
-      .write_o    (write)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .apply_i (apply),
+      .update_o(update),
+      .write_o (write)
   );
 
   // contexts
@@ -99,21 +127,16 @@ module lgs_parse_engine
         .rst_ni      (rst_ni),
         .alloc_i     (alloc_valid_i && (alloc_ctx_i == LocalW'(l))),
         .admit_i     (alloc_i),
-        .init_i      (init_i),
         .win_we_i    (win.valid && (win.ctx[LocalW-1:0] == LocalW'(l))),
         .win_word_i  (win.word),
         .win_data_i  (win.data),
-        .step_i      (wb.valid && (wb.ctx == LocalW'(l))),
-        .wb_i        (wb),
-        .kill_i      (kill && (kill_ctx == LocalW'(l))),
-        .apply_i     (apply.valid && apply.apply && (apply.ctx == LocalW'(l))),
-        .last_i      (apply.valid && apply.last && (apply.ctx == LocalW'(l))),
-        .apply_data_i(apply),
+        .apply_i     (update.valid && update.apply && (update.ctx == LocalW'(l))),
+        .last_i      (update.valid && update.last && (update.ctx == LocalW'(l))),
+        .apply_data_i(update),
         .write_i     (write),
         .free_i      (free_i[l]),
         .active_o    (active_o[l]),
         .done_o      (done_o[l]),
-        .term_o      (term[l]),
         .view_o      (view[l]),
         .window_o    (window[l]),
         .port_o      (port_o[l]),

@@ -6,11 +6,13 @@ module lgs_parse_extract
 (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
+    // the state of the step reads the policy outside
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lgs_parse_step_t                                           step_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic             [CtxPerEngine-1:0][WindowBytes-1:0][7:0] window_i,
     output logic                                                      kill_o,
     output logic             [      LocalW-1:0]                       kill_ctx_o,
-    output logic             [ ParseStateW-1:0]                       policy_state_o,
     input  lgs_policy_e                                               policy_i,
     output lgs_parse_apply_t                                          apply_o
 );
@@ -21,7 +23,6 @@ module lgs_parse_extract
     logic                               apply;
     logic                               last;
     lgs_perr_e                          perr;
-    logic [ParseStateW-1:0]             state;
     logic [8:0]                         payload_off;
     logic [RunMaxBytes-1:0][7:0]        run_data;
     logic [RunLenW-1:0]                 run_bytes;
@@ -83,7 +84,7 @@ module lgs_parse_extract
   );
 
   // x1: the checks of the step
-  // the step carries the whole action, and the match stage has used the other fields
+  // the step carries the whole action, and the use cycle has taken the other fields
   /* verilator lint_off UNUSEDSIGNAL */
   lgs_parse_action_t                 action;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -138,9 +139,22 @@ module lgs_parse_extract
     stack_full = action.stack_en && (step_i.depth >= action.stack_max);
   end
 
-  assign kill_o     = step_i.valid && (step_i.perr != PerrMiss) &&
-      (trunc || len_min || len_match || stack_full);
-  assign kill_ctx_o = step_i.ctx;
+  logic kill_q;
+  logic [LocalW-1:0] kill_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_q     <= 1'b0;
+      kill_ctx_q <= '0;
+    end else begin
+      kill_q     <= step_i.valid && (step_i.perr != PerrMiss) &&
+          (trunc || len_min || len_match || stack_full);
+      kill_ctx_q <= step_i.ctx;
+    end
+  end
+
+  assign kill_o     = kill_q;
+  assign kill_ctx_o = kill_ctx_q;
   assign stack_off = DstW'(step_i.depth) * DstW'(action.stack_stride);
 
   logic [CsumAddrWords-1:0][15:0] addr_word;
@@ -150,7 +164,6 @@ module lgs_parse_extract
     x2_d = '0;
     x2_d.valid = step_i.valid;
     x2_d.ctx = step_i.ctx;
-    x2_d.state = step_i.state;
 
     // final outcome of the step
     if (step_i.perr == PerrMiss) begin
@@ -204,7 +217,7 @@ module lgs_parse_extract
     x2_d.addr_pair = addr_pair;
   end
 
-  // address words of the role, summed in pairs. the match stage has placed the span on the
+  // address words of the role, summed in pairs. the use cycle has placed the span on the
   // source address of either ip version
   always_comb begin
     for (int i = 0; i < CsumAddrWords; i++) begin
@@ -234,9 +247,7 @@ module lgs_parse_extract
     addr_sum     = CsumRawW'(addr_half[0]) + CsumRawW'(addr_half[1]);
   end
 
-  // x2: policy
-  assign policy_state_o = x2_q.state;
-
+  // x2: policy, read by the state the step started from one cycle before
   always_comb begin
     apply_d = '0;
     apply_d.valid = x2_q.valid;
@@ -271,8 +282,8 @@ module lgs_parse_extract
   assign apply_o = apply_q;
 
   `LGS_ASSERT_KNOWN(ApplyValidKnown_A, apply_q.valid, clk_i, !rst_ni)
-  `LGS_ASSERT(LastStopsContext_A, x2_q.valid && x2_q.last |-> ##2 !(x2_q.valid && x2_q.ctx == $past
-                                  (x2_q.ctx, 2)), clk_i, !rst_ni)
+  `LGS_ASSERT(LastStopsContext_A, x2_q.valid && x2_q.last |-> ##3 !(x2_q.valid && x2_q.ctx == $past
+                                  (x2_q.ctx, 3)), clk_i, !rst_ni)
   `LGS_ASSERT(PolicyKnown_A, x2_q.valid && x2_q.last |-> !$isunknown(policy_i), clk_i, !rst_ni)
 
 endmodule

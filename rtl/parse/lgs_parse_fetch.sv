@@ -7,7 +7,7 @@ module lgs_parse_fetch
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
     input  logic                                            admit_valid_i,
-    input  logic              [     CtxW-1:0]               admit_ctx_i,
+    input  logic              [     TagW-1:0]               admit_tag_i,
     input  logic              [    PortW-1:0]               admit_port_i,
     input  logic              [FrameLenW-1:0]               admit_len_i,
     input  logic              [ BufAddrW-1:0]               admit_ptr_i,
@@ -22,66 +22,97 @@ module lgs_parse_fetch
   localparam int unsigned FetchLatency = 2;
 
   typedef struct packed {
-    logic [CtxW-1:0]     ctx;
+    logic [TagW-1:0]     ctx;
     logic [BufAddrW-1:0] ptr;
     logic [WordIdxW-1:0] last;
   } job_t;
 
   typedef struct packed {
     logic                valid;
-    logic [CtxW-1:0]     ctx;
+    logic [TagW-1:0]     ctx;
+    logic [BufAddrW-1:0] addr;
+    logic [WordIdxW-1:0] word;
+    logic [WordIdxW-1:0] last;
+  } req_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [TagW-1:0]     ctx;
     logic [WordIdxW-1:0] word;
   } pending_t;
 
-  job_t admit_job;
+  job_t               admit_job;
   logic [CursorW-1:0] admit_limit;
 
   always_comb begin
-    admit_limit   = (admit_len_i > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes)
-                                                            : CursorW'(admit_len_i);
-    admit_job.ctx = admit_ctx_i;
-    admit_job.ptr = admit_ptr_i;
+    admit_limit    = (admit_len_i > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes)
+                                                             : CursorW'(admit_len_i);
+    admit_job.ctx  = admit_tag_i;
+    admit_job.ptr  = admit_ptr_i;
     admit_job.last = WordIdxW'((admit_limit - 1'b1) >> $clog2(BufWordBytes));
   end
 
-  // a request is raised only when no other port has one for the same engine, lower ports
-  // first, and held until taken, so an engine gets at most one window word per cycle
-  logic [NumPorts-1:0]              want;
-  logic [NumPorts-1:0]              held_q;
-  logic [NumPorts-1:0][EngineW-1:0] target;
-  logic [NumPorts-1:0]              raise;
+  // the request of each port is a register. a job is loaded into it only when no other port
+  // keeps or loads a request for the same engine, lower ports first, so an engine gets at
+  // most one window word per cycle
+  req_t [NumPorts-1:0]              req_q;
+  req_t [NumPorts-1:0]              req_d;
+  job_t [NumPorts-1:0]              head;
+  logic [NumPorts-1:0]              empty;
   logic [NumPorts-1:0]              taken;
+  logic [NumPorts-1:0]              keep;
+  logic [NumPorts-1:0]              load;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      raise[p] = want[p];
+      taken[p] = req_q[p].valid && fetch_allow_i[p][req_q[p].addr[0]];
+      keep[p]  = req_q[p].valid && !(taken[p] && (req_q[p].word == req_q[p].last));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      load[p] = !keep[p] && !empty[p];
       for (int q = 0; q < NumPorts; q++) begin
-        if ((q != p) && (target[q] == target[p]) && (held_q[q] || (q < p && want[q]))) begin
-          raise[p] = 1'b0;
+        if ((q != p) && keep[q] && (req_q[q].ctx[TagW-1:LocalW] == head[p].ctx[TagW-1:LocalW]))
+        begin
+          load[p] = 1'b0;
         end
+      end
+      for (int q = 0; q < p; q++) begin
+        if (load[q] && (head[q].ctx[TagW-1:LocalW] == head[p].ctx[TagW-1:LocalW])) begin
+          load[p] = 1'b0;
+        end
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      req_d[p] = req_q[p];
+      if (load[p]) begin
+        req_d[p].valid = 1'b1;
+        req_d[p].ctx   = head[p].ctx;
+        req_d[p].addr  = head[p].ptr;
+        req_d[p].word  = '0;
+        req_d[p].last  = head[p].last;
+      end else if (!keep[p]) begin
+        req_d[p].valid = 1'b0;
+      end else if (taken[p]) begin
+        req_d[p].addr = req_q[p].addr + 1'b1;
+        req_d[p].word = req_q[p].word + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      req_q <= '0;
     end else begin
-      held_q <= fetch_req_o & ~taken;
+      req_q <= req_d;
     end
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    job_t                        head;
-    logic                        empty;
     logic                        full;
     logic                        push;
-    logic                        pop;
-    logic     [    WordIdxW-1:0] word_q;
     pending_t [FetchLatency-1:0] pending_q;
 
     assign push = admit_valid_i && (admit_port_i == PortW'(p));
-    assign pop  = taken[p] && (word_q == head.last);
 
     // the job count is not needed, the overflow assertion covers the bound
     /* verilator lint_off PINCONNECTEMPTY */
@@ -94,31 +125,23 @@ module lgs_parse_fetch
         .push_i (push),
         .wdata_i(admit_job),
         .full_o (full),
-        .pop_i  (pop),
-        .rdata_o(head),
-        .empty_o(empty),
+        .pop_i  (load[p]),
+        .rdata_o(head[p]),
+        .empty_o(empty[p]),
         .count_o()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // requests, held until the buffer allows their bank
-    assign want[p]         = !empty && !held_q[p];
-    assign target[p]       = head.ctx[CtxW-1:LocalW];
-    assign fetch_req_o[p]  = held_q[p] || raise[p];
-    assign fetch_addr_o[p] = head.ptr + BufAddrW'(word_q);
-    assign taken[p]        = fetch_req_o[p] && fetch_allow_i[p][fetch_addr_o[p][0]];
+    assign fetch_req_o[p]  = req_q[p].valid;
+    assign fetch_addr_o[p] = req_q[p].addr;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        word_q    <= '0;
         pending_q <= '0;
       end else begin
-        if (taken[p]) begin
-          word_q <= pop ? '0 : word_q + 1'b1;
-        end
         pending_q[0].valid <= taken[p];
-        pending_q[0].ctx   <= head.ctx;
-        pending_q[0].word  <= word_q;
+        pending_q[0].ctx   <= req_q[p].ctx;
+        pending_q[0].word  <= req_q[p].word;
         for (int s = 1; s < FetchLatency; s++) begin
           pending_q[s] <= pending_q[s-1];
         end
@@ -140,7 +163,8 @@ module lgs_parse_fetch
 
     for (genvar q = p + 1; q < NumPorts; q++) begin : g_pair
       `LGS_ASSERT_NEVER(OneRequestPerEngine_A,
-                        fetch_req_o[p] && fetch_req_o[q] && (target[p] == target[q]), clk_i,
+                        fetch_req_o[p] && fetch_req_o[q] &&
+                        (req_q[p].ctx[TagW-1:LocalW] == req_q[q].ctx[TagW-1:LocalW]), clk_i,
                         !rst_ni)
     end
   end

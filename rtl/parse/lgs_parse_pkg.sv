@@ -2,13 +2,17 @@ package lgs_parse_pkg;
 
   import lgs_pkg::*;
 
-  // contexts
-  localparam int unsigned CtxPerEngine = 4;
+  // contexts and step slots
+  localparam int unsigned CtxPerEngine = 6;
+  localparam int unsigned StepSlots = 3;
+  localparam int unsigned EngineLoadMax = 2 * StepSlots;
   localparam int unsigned NumCtx = NumEngines * CtxPerEngine;
   localparam int unsigned LocalW = $clog2(CtxPerEngine);
   localparam int unsigned CtxW = $clog2(NumCtx);
+  localparam int unsigned TagW = EngineW + LocalW;
   localparam int unsigned CtxCountW = $clog2(NumCtx + 1);
   localparam int unsigned LocalCountW = $clog2(CtxPerEngine + 1);
+  localparam int unsigned LoadW = $clog2(EngineLoadMax + 1);
   localparam int unsigned SeqW = 8;
   localparam int unsigned CreditW = $clog2(LaneCreditsMax + 1);
 
@@ -34,6 +38,9 @@ package lgs_parse_pkg;
   localparam int unsigned LookaheadW = 32;
   localparam int unsigned KeyW = ParseStateW + LookaheadW;
   localparam int unsigned EntryIdxW = $clog2(ParseTcamEntries);
+  localparam int unsigned BlockEntries = 16;
+  localparam int unsigned NumBlocks = ParseTcamEntries / BlockEntries;
+  localparam int unsigned BlockW = $clog2(NumBlocks);
   localparam int unsigned EntryChunks = 3;
   localparam int unsigned EntryW = EntryChunks * CfgDataW;
   localparam int unsigned NumStates = 1 << ParseStateW;
@@ -138,7 +145,7 @@ package lgs_parse_pkg;
   // window word from the fetch unit
   typedef struct packed {
     logic                valid;
-    logic [CtxW-1:0]     ctx;
+    logic [TagW-1:0]     ctx;
     logic [WordIdxW-1:0] word;
     logic [BufWordW-1:0] data;
   } lgs_parse_win_wr_t;
@@ -188,35 +195,45 @@ package lgs_parse_pkg;
     logic                                      accept;
   } lgs_parse_action_t;
 
-  // context registers that the step datapath reads
+  // static context registers that the step datapath reads
   typedef struct packed {
-    logic                             ready;
+    logic                 ready;
+    logic [CursorW-1:0]   limit;
+    logic [FrameLenW-1:0] frame_len;
+  } lgs_parse_ctx_view_t;
+
+  // loop-carried state of one context, held by the step leaf
+  typedef struct packed {
     logic [ParseStateW-1:0]           state;
     logic [CursorW-1:0]               cursor;
     logic [PosW-1:0]                  pos0;
     logic [PosW-1:0]                  pos1;
-    logic [CursorW-1:0]               limit;
     logic [StepW-1:0]                 steps;
     logic [NumStacks-1:0][DepthW-1:0] depth;
-    logic [FrameLenW-1:0]             frame_len;
-  } lgs_parse_ctx_view_t;
+  } lgs_parse_loop_t;
 
-  // context writes of the match stage
+  // key cycle result: the lookahead and the compare of every entry
   typedef struct packed {
-    logic                   valid;
-    logic [LocalW-1:0]      ctx;
-    logic                   hit;
-    logic                   last;
-    logic [ParseStateW-1:0] state;
-    logic [CursorW-1:0]     cursor;
-    logic [PosW-1:0]        pos0;
-    logic [PosW-1:0]        pos1;
-    logic                   stack_en;
-    logic [StackIdW-1:0]    stack_id;
-    logic [DepthW-1:0]      depth;
-  } lgs_parse_wb_t;
+    logic                        valid;
+    logic [LocalW-1:0]           ctx;
+    logic [LookaheadW-1:0]       lookahead;
+    logic                        trunc0;
+    logic                        trunc1;
+    logic [ParseTcamEntries-1:0] hits;
+  } lgs_parse_key_t;
 
-  // step leaving the match stage, whose checks are completed in the first extract stage
+  // read cycle result: the first matching entry
+  typedef struct packed {
+    logic                  valid;
+    logic [LocalW-1:0]     ctx;
+    logic [LookaheadW-1:0] lookahead;
+    logic                  trunc0;
+    logic                  trunc1;
+    logic                  hit;
+    lgs_parse_action_t     action;
+  } lgs_parse_read_t;
+
+  // step leaving the use cycle, whose checks are completed in the first extract stage
   typedef struct packed {
     logic                                  valid;
     logic [LocalW-1:0]                     ctx;
@@ -260,6 +277,21 @@ package lgs_parse_pkg;
     logic [7:0]                         csum_off;
     logic [CsumRawW-1:0]                csum_raw;
   } lgs_parse_apply_t;
+
+  // step results that the context records beside the placed bytes
+  typedef struct packed {
+    logic                  valid;
+    logic [LocalW-1:0]     ctx;
+    logic                  apply;
+    logic                  last;
+    lgs_perr_e             perr;
+    lgs_policy_e           policy;
+    logic [8:0]            payload_off;
+    logic [NumHeaders-1:0] hdr_mask;
+    lgs_csum_role_e        csum_role;
+    logic [7:0]            csum_off;
+    logic [CsumRawW-1:0]   csum_raw;
+  } lgs_parse_update_t;
 
   // byte and container writes of one step
   typedef struct packed {

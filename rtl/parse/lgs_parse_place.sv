@@ -4,14 +4,30 @@ module lgs_parse_place
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic             [     RunMaxBytes-1:0][ 7:0] run_data_i,
-    input  logic             [         RunLenW-1:0]       run_bytes_i,
-    input  logic             [            DstW-1:0]       dst_i,
-    input  logic             [NumFieldExtracts-1:0]       fx_en_i,
-    input  lgs_cnt_id_t      [NumFieldExtracts-1:0]       fx_dst_i,
-    input  logic             [NumFieldExtracts-1:0][31:0] fx_value_i,
-    output lgs_parse_write_t                              write_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  lgs_parse_apply_t  apply_i,
+    output lgs_parse_update_t update_o,
+    output lgs_parse_write_t  write_o
 );
+
+  logic        [     RunMaxBytes-1:0][ 7:0] run_data_i;
+  logic        [         RunLenW-1:0]       run_bytes_i;
+  logic        [            DstW-1:0]       dst_i;
+  logic        [NumFieldExtracts-1:0]       fx_en_i;
+  lgs_cnt_id_t [NumFieldExtracts-1:0]       fx_dst_i;
+  logic        [NumFieldExtracts-1:0][31:0] fx_value_i;
+  lgs_parse_write_t                         write_d;
+  lgs_parse_write_t                         write_q;
+  lgs_parse_update_t                        update_d;
+  lgs_parse_update_t                        update_q;
+
+  assign run_data_i  = apply_i.run_data;
+  assign run_bytes_i = apply_i.run_bytes;
+  assign dst_i       = apply_i.dst;
+  assign fx_en_i     = apply_i.fx_en;
+  assign fx_dst_i    = apply_i.fx_dst;
+  assign fx_value_i  = apply_i.fx_value;
 
   localparam int unsigned Levels = $clog2(ImageBytes);
 
@@ -86,32 +102,60 @@ module lgs_parse_place
         end
       end
       for (int b = 0; b < 4; b++) begin
-        write_o.img_en[4*w+b]   = en[b];
-        write_o.img_data[4*w+b] = data[31-8*b-:8];
+        write_d.img_en[4*w+b]   = en[b];
+        write_d.img_data[4*w+b] = data[31-8*b-:8];
       end
     end
     for (int i = 0; i < NumH; i++) begin
-      write_o.h_en[i]   = 1'b0;
-      write_o.h_data[i] = fx_value_i[0][15:0];
+      write_d.h_en[i]   = 1'b0;
+      write_d.h_data[i] = fx_value_i[0][15:0];
       for (int f = 0; f < NumFieldExtracts; f++) begin
         if (fx_en_i[f] && (fx_dst_i[f].cls == CntH) && (fx_dst_i[f].idx == 6'(i))) begin
-          write_o.h_en[i]   = 1'b1;
-          write_o.h_data[i] = fx_value_i[f][15:0];
+          write_d.h_en[i]   = 1'b1;
+          write_d.h_data[i] = fx_value_i[f][15:0];
         end
       end
     end
     for (int i = 0; i < NumB; i++) begin
-      write_o.b_en[i]   = 1'b0;
-      write_o.b_data[i] = fx_value_i[0][7:0];
+      write_d.b_en[i]   = 1'b0;
+      write_d.b_data[i] = fx_value_i[0][7:0];
       for (int f = 0; f < NumFieldExtracts; f++) begin
         if (fx_en_i[f] && (fx_dst_i[f].cls == CntB) && (fx_dst_i[f].idx == 6'(i))) begin
-          write_o.b_en[i]   = 1'b1;
-          write_o.b_data[i] = fx_value_i[f][7:0];
+          write_d.b_en[i]   = 1'b1;
+          write_d.b_data[i] = fx_value_i[f][7:0];
         end
       end
     end
   end
 
+  always_comb begin
+    update_d.valid       = apply_i.valid;
+    update_d.ctx         = apply_i.ctx;
+    update_d.apply       = apply_i.apply;
+    update_d.last        = apply_i.last;
+    update_d.perr        = apply_i.perr;
+    update_d.policy      = apply_i.policy;
+    update_d.payload_off = apply_i.payload_off;
+    update_d.hdr_mask    = apply_i.hdr_mask;
+    update_d.csum_role   = apply_i.csum_role;
+    update_d.csum_off    = apply_i.csum_off;
+    update_d.csum_raw    = apply_i.csum_raw;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q <= '0;
+      write_q  <= '0;
+    end else begin
+      update_q <= update_d;
+      write_q  <= write_d;
+    end
+  end
+
+  assign update_o = update_q;
+  assign write_o  = write_q;
+
+  `LGS_ASSERT_KNOWN(UpdateValidKnown_A, update_q.valid, clk_i, !rst_ni)
   `LGS_ASSERT_INIT(RunFits_A, RunMaxBytes <= ImageBytes)
 
 endmodule

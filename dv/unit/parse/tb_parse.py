@@ -13,8 +13,8 @@ import parse_graphs as g
 from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
 from parse_model import (IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET, PERR_LEN_MATCH,
                          PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK, PERR_TRUNC,
-                         POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP, SLOT_PUNT, Entry,
-                         ones_sum, region_sum)
+                         POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP, SLOT_PKT, SLOT_PUNT,
+                         Entry, ones_sum, region_sum)
 
 MIN_FRAME = 60
 
@@ -217,7 +217,8 @@ async def test_throughput(dut):
             if env.slot_cycles and env.outstanding() > 100:
                 stats["cycles"] += 1
                 for e in range(8):
-                    stats["steps"] += int(dut.u_parse.g_engine[e].u_engine.u_step.pick_valid.value)
+                    stats["steps"] += int(dut.u_parse.g_engine[e].u_engine.u_step
+                                          .pick_valid_q.value)
 
     cocotb.start_soon(probe())
     await finish(env, 20000)
@@ -558,7 +559,7 @@ async def test_engine_capacity(dut):
                 stats["cycles"] += 1
                 for e in range(8):
                     stats["steps"][e] += int(dut.u_parse.g_engine[e].u_engine.u_step
-                                             .pick_valid.value)
+                                             .pick_valid_q.value)
 
     cocotb.start_soon(probe())
     await finish(env, 20000)
@@ -573,3 +574,76 @@ async def test_engine_capacity(dut):
     assert all(r >= 0.97 for r in rates), rates
     assert sum(rates) >= 7.9
     assert slot_rate >= 0.99
+
+
+def faulty_chain(kind, step):
+    """A 32-step chain whose given step (1 or 32) ends in the given error."""
+    es = g.chain_entries(32)
+    k = step - 1
+    if kind == PERR_TRUNC:
+        es[k].run_off, es[k].run_len = 200, 64
+    elif kind == PERR_LEN_MIN:
+        es[k].shift_len, es[k].len_pos, es[k].len_width, es[k].len_min = True, 0, 1, 2
+    elif kind == PERR_LEN_MATCH:
+        es[k].lc, es[k].lc_off, es[k].lc_add = True, 0, 250
+    elif kind == PERR_STACK:
+        es[k].stack, es[k].stack_id, es[k].stack_max = True, 3, 0
+    elif kind == PERR_MISS:
+        es[k].valid = False
+    return es
+
+
+@cocotb.test()
+async def test_error_first_and_last_step(dut):
+    """Every error code on the first and on the 32nd step, under drop and continue."""
+    rng = random.Random(28)
+    env = ParseEnv(dut, seed=28, gnt_prob=0.8)
+    await env.start()
+    kinds = (PERR_TRUNC, PERR_LEN_MIN, PERR_LEN_MATCH, PERR_STACK, PERR_MISS)
+    seen = []
+    for policy in (POLICY_CONTINUE, POLICY_DROP):
+        for kind in kinds:
+            for step in (1, 32):
+                env.program(g.make_config(faulty_chain(kind, step), init_state=g.CHAIN,
+                                          init_off0=0, policy=policy))
+                await env.commit()
+                frames = [env.add_frame(p, bytes(rng.getrandbits(8) for _ in range(200)))
+                          for p in range(4)]
+                await env.drain(4000)
+                by_ident = {f.ident: (r, s) for f, r, s, _ in env.results}
+                for f in frames:
+                    r, s = by_ident[f.ident]
+                    assert s["perr"] == kind, (kind, step, s["perr"])
+                    assert r.steps == step - 1, (kind, step, r.steps)
+                    assert s["payload_off"] == 4 * (step - 1), (kind, step, s["payload_off"])
+                    assert s["hdr_valid"] == (1 << (step - 1)) - 1, (kind, step)
+                    seen.append((policy, kind, step, s["kind"]))
+    env.check()
+    assert len(seen) == 2 * len(kinds) * 2 * 4
+    assert {k for _, _, _, k in seen} == {SLOT_DROP, SLOT_PKT}
+
+
+@cocotb.test()
+async def test_latency_beside_budget_frames(dut):
+    """8-step frames of three ports at line rate while the fourth sends budget frames."""
+    env = ParseEnv(dut, seed=29, gnt_prob=1.0, credit_delay=(150, 150))
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    rng = random.Random(29)
+    short = []
+    budget = []
+    for cycle in range(4000):
+        await FallingEdge(dut.clk_i)
+        if cycle % 4 == 0:
+            for p in (1, 2, 3):
+                short.append(env.add_frame(p, loop_frame(6, tail=rng.randrange(0, 40))))
+        if cycle % 40 == 0:
+            budget.append(env.add_frame(0, loop_frame(40)))
+    await finish(env, 20000)
+    lat = {f.ident: (r, x) for f, r, _, x in env.results}
+    assert all(lat[f.ident][0].steps == 8 for f in short)
+    assert all(lat[f.ident][0].perr == PERR_BUDGET for f in budget)
+    short_lat = [lat[f.ident][1] for f in short]
+    dut._log.info(f"{len(short)} 8-step frames beside {len(budget)} budget frames, latency "
+                  f"min {min(short_lat)} mean {sum(short_lat) / len(short_lat):.1f} "
+                  f"max {max(short_lat)}")
+    assert max(short_lat) <= 44, f"latency {max(short_lat)} cycles"
