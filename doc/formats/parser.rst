@@ -285,14 +285,14 @@ Bits     Field             Meaning
 7:0      ``init_state``    state of the first step
 15:8     ``init_off0``     offset of lookahead piece 0 of the first step
 23:16    ``init_off1``     offset of lookahead piece 1 of the first step
-29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 32
+29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 48
 35:30    ``share[1]``      same for port 1
 41:36    ``share[2]``      same for port 2
 47:42    ``share[3]``      same for port 3
 95:48    reserved          written as zero and ignored
 =======  ================  ===================================================
 
-Reset sets every share to 16 and every other field of the global entry, every
+Reset sets every share to 24 and every other field of the global entry, every
 policy (drop) and every TCAM entry (invalid) to zero, in both the shadow and
 the active copy. A share of zero stops admission from its port. Beats with an
 index or chunk outside the ranges above are ignored.
@@ -343,36 +343,51 @@ at zero after reset. Every slot on ``slot_o``, whatever its kind, carries a
 Admission
 ^^^^^^^^^
 
-The parser has 32 contexts, four in each of eight engines. A context holds the
+The parser has 48 contexts, six in each of eight engines. A context holds the
 window, the PHV being built and the finished slot. It is taken when a frame is
-admitted and freed when the output arbiter chooses the slot of that frame. The
-slot is read from the context in the next cycle, which is also the earliest
-cycle in which a new frame can be admitted into it.
+admitted and freed when the output arbiter chooses the slot of that frame.
 
-In each cycle the dispatcher admits at most one frame. A port is eligible when
-all of the following hold:
+``desc_i``, ``desc_valid_i``, ``enable_i`` and ``epoch_i`` are registered on
+their way in, and every output of the parser comes from a register. The
+dispatcher decides an admission in the cycle after it sees the inputs, and
+the admission takes effect in the cycle after the decision. A descriptor
+presented in cycle ``n`` can therefore be popped in cycle ``n + 2`` at the
+earliest, and the frames of one port are popped at least three cycles apart.
+The admission is made in the cycle of the pop.
 
-* ``enable_i`` is asserted and no commit has paused admission,
-* its descriptor FIFO is not empty (``desc_valid_i``),
+The dispatcher decides at most one admission per cycle. A port is eligible
+when all of the following hold:
+
+* ``enable_i`` was asserted in the cycle before, no commit has paused
+  admission and ``commit_i.load`` is not asserted,
+* its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
-* a context is free and the port holds fewer contexts than its share,
-* it did not have a frame admitted in the previous cycle.
+* the port holds fewer contexts than its share,
+* an engine can take a frame (see below),
+* it had no frame popped in the two cycles before.
 
 The eligible ports are served round-robin. Admission pops the descriptor
-(``desc_pop_o``), takes a credit, takes a context in the engine that has the
-fewest contexts in use, stamps ``ts_ingress`` and the epoch, assigns the next
-sequence number of the port and pulses ``admit_valid_o`` with ``admit_bank_o``
-set to the epoch bit. Each port starts with ``lgs_lane_credits(NUM_STAGES)``
-credits, which is 64 in builds of up to eight stages and 128 above, and gets
-one back for each ``credit_return_i`` pulse.
+(``desc_pop_o``), takes a credit, takes a context, stamps ``ts_ingress`` and
+the epoch, assigns the next sequence number of the port and pulses
+``admit_valid_o`` with ``admit_bank_o`` set to the epoch bit. Each port starts
+with ``lgs_lane_credits(NUM_STAGES)`` credits, which is 64 in builds of up to
+eight stages and 128 above, and gets one back for each ``credit_return_i``
+pulse.
+
+The context is taken in the engine with the fewest contexts that are started
+or waiting to start (taken and not yet finished), the lower engine on a tie.
+An engine can take a frame when it has a free context and fewer than six such
+contexts, which is one frame in progress and one waiting for each of its
+three step slots. A frame that waits in the reorder for the older frames of
+its port no longer counts.
 
 The window is fetched over the port's fetch interface as buffer words
 ``buf_ptr`` to ``buf_ptr + ceil(LIMIT / 64) - 1`` (modulo 512), in that
-order. A request is held until it is granted. A port raises a request only
-when no other port holds one for a context of the same engine, and the lower
-port goes first when two raise one in the same cycle, so an engine receives
-at most one window word per cycle. The first step of the frame waits until
-every word of its window has arrived.
+order. A request is raised from a register and held until it is granted. A
+port loads a new request only when no other port holds or loads one for a
+context of the same engine, and the lower port goes first when two load one
+in the same cycle, so an engine receives at most one window word per cycle.
+The first step of the frame waits until every word of its window has arrived.
 
 Output order
 ^^^^^^^^^^^^
@@ -396,13 +411,25 @@ Commit
 ^^^^^^
 
 A ``commit_i.load`` pulse pauses admission and asserts ``commit_busy_o`` from
-the next cycle. In the first cycle with ``commit_busy_o`` asserted and no
-context in use, the shadow copy of all three targets is copied into the active
-copy, and ``commit_busy_o`` is deasserted in the cycle after. A frame admitted
-in the cycle of the load pulse is parsed with the old configuration.
-Admission resumes in the cycle after ``commit_i.switch_epoch``, so the first
-frame parsed with the new configuration carries the new epoch bit.
+the next cycle. The parser keeps one active copy of its configuration, so it
+waits until the frames admitted before the pulse have left it. In the first
+cycle with ``commit_busy_o`` asserted, no context in use and no admission
+pending, the shadow copy of all three targets is copied into the active copy,
+and ``commit_busy_o`` is deasserted in the cycle after. A frame popped in the
+cycle of the load pulse is parsed with the old configuration. Admission
+resumes with a decision in the cycle after ``commit_i.switch_epoch``, so the
+first frame parsed with the new configuration carries the new epoch bit.
 Configuration beats may arrive at any time and change the shadow copy only.
+
+The pause lasts as long as the slowest frame in flight at the load. Such a
+frame waits for its window, for at most one frame in its step slot (96 cycles
+for 32 steps) and for its own steps (96 cycles), then takes 9 cycles for the
+extract pipeline and the output arbiter, and its slot leaves after those of
+the older frames of its port, one every two cycles at worst for 48 contexts.
+With every window word granted within 10 cycles of its request, the pause is
+therefore at most 40 + 96 + 96 + 9 + 96 = 337 cycles from the load pulse to
+the deassertion of ``commit_busy_o``. With frames of at most eight steps it is
+far shorter, because no frame holds a step slot for more than 24 cycles.
 
 Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^

@@ -50,14 +50,14 @@ module lgs_parse
   end
 
   // configuration store
-  logic                                                       copy;
-  lgs_parse_global_t                                          parse_global;
-  logic              [ParseTcamEntries-1:0]                   entry_valid;
+  logic                                                      copy;
+  lgs_parse_global_t                                         parse_global;
+  logic              [ParseTcamEntries-1:0]                  entry_valid;
   logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_value;
   logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_mask;
-  lgs_parse_action_t [ParseTcamEntries-1:0]                   entry_action;
+  lgs_parse_action_t [ParseTcamEntries-1:0]                  entry_action;
   logic              [      NumEngines-1:0][ParseStateW-1:0] policy_state;
-  lgs_policy_e       [      NumEngines-1:0]                   policy;
+  lgs_policy_e       [      NumEngines-1:0]                  policy;
 
   lgs_parse_tcam u_tcam (
       .clk_i         (clk_i),
@@ -115,7 +115,8 @@ module lgs_parse
   assign admit_valid_o = admit_valid;
 
   // window fetch
-  lgs_parse_win_wr_t [NumPorts-1:0] win_wr;
+  lgs_parse_win_ann_t [NumPorts-1:0] win_ann;
+  lgs_parse_win_wr_t  [NumPorts-1:0] win_wr;
 
   lgs_parse_fetch u_fetch (
       .clk_i         (clk_i),
@@ -130,6 +131,7 @@ module lgs_parse
       .fetch_allow_i (fetch_allow_i),
       .fetch_rvalid_i(fetch_rvalid_i),
       .fetch_rdata_i (fetch_rdata_i),
+      .win_ann_o     (win_ann),
       .win_wr_o      (win_wr)
   );
 
@@ -148,6 +150,7 @@ module lgs_parse
         .alloc_ctx_i   (admit_local),
         .alloc_i       (admit),
         .init_i        (parse_global.init),
+        .win_ann_i     (win_ann),
         .win_wr_i      (win_wr),
         .entry_valid_i (entry_valid),
         .entry_value_i (entry_value),

@@ -8,6 +8,7 @@ module lgs_parse_ctx
     input  logic                                       rst_ni,
     input  logic                                       alloc_i,
     input  lgs_parse_admit_t                           admit_i,
+    input  logic                                       win_ann_i,
     input  logic                                       win_we_i,
     input  logic                [   WordIdxW-1:0]      win_word_i,
     input  logic                [   BufWordW-1:0]      win_data_i,
@@ -29,29 +30,29 @@ module lgs_parse_ctx
 );
 
   // control
-  logic                                           active_q;
-  logic                                           ready_q;
-  logic                                           done_q;
-  lgs_slot_kind_e                                 kind_q;
-  logic             [ WordCountW-1:0]             words_need_q;
-  logic             [ WordCountW-1:0]             words_got_q;
-  lgs_parse_admit_t                               admit_q;
-  logic             [    CursorW-1:0]             limit_q;
-  lgs_perr_e                                      perr_q;
-  lgs_policy_e                                    policy_q;
-  logic             [            8:0]             payload_off_q;
-  logic             [ CsumLevelW-1:0]             level_q;
-  lgs_csum_info_t                                 csum_q;
+  logic                                     active_q;
+  logic                                     ready_q;
+  logic                                     done_q;
+  lgs_slot_kind_e                           kind_q;
+  logic             [ WordCountW-1:0]       words_need_q;
+  logic             [ WordCountW-1:0]       words_got_q;
+  lgs_parse_admit_t                         admit_q;
+  logic             [    CursorW-1:0]       limit_q;
+  lgs_perr_e                                perr_q;
+  lgs_policy_e                              policy_q;
+  logic             [            8:0]       payload_off_q;
+  logic             [ CsumLevelW-1:0]       level_q;
+  lgs_csum_info_t                           csum_q;
 
   // data
-  logic             [WindowBytes-1:0][       7:0] window_q;
-  logic             [ ImageBytes-1:0][       7:0] img_q;
-  logic             [       NumH-1:0][      15:0] h_q;
-  logic             [       NumB-1:0][       7:0] b_q;
-  logic             [ NumHeaders-1:0]             hdr_valid_q;
+  logic             [WindowBytes-1:0][ 7:0] window_q;
+  logic             [ ImageBytes-1:0][ 7:0] img_q;
+  logic             [       NumH-1:0][15:0] h_q;
+  logic             [       NumB-1:0][ 7:0] b_q;
+  logic             [ NumHeaders-1:0]       hdr_valid_q;
 
-  logic             [    CursorW-1:0]             alloc_limit;
-  logic             [ WordCountW-1:0]             alloc_words;
+  logic             [    CursorW-1:0]       alloc_limit;
+  logic             [ WordCountW-1:0]       alloc_words;
 
   always_comb begin
     alloc_limit = (admit_i.len > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes) :
@@ -113,7 +114,9 @@ module lgs_parse_ctx
       level_q       <= '0;
       csum_q        <= '0;
     end else begin
-      if (win_we_i) begin
+      // ready from the cycle in which the last word is written, so the first key reads it
+      // in the cycle after
+      if (win_ann_i) begin
         words_got_q <= words_got_q + 1'b1;
         if (words_got_q + 1'b1 == words_need_q) begin
           ready_q <= 1'b1;
@@ -201,7 +204,7 @@ module lgs_parse_ctx
 
   // finished slot
   always_comb begin
-    result_o = '0;
+    result_o             = '0;
     result_o.kind        = kind_q;
     result_o.epoch       = admit_q.epoch;
     result_o.port        = admit_q.port;
@@ -230,9 +233,10 @@ module lgs_parse_ctx
   end
 
   `LGS_ASSERT_NEVER(AllocBusy_A, alloc_i && active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(WindowIdle_A, win_we_i && !active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(WindowOverrun_A, win_we_i && (words_got_q == words_need_q), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !(done_q || last_i), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WindowIdle_A, (win_we_i || win_ann_i) && !active_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WindowOverrun_A, win_ann_i && (words_got_q == words_need_q), clk_i, !rst_ni)
+  `LGS_ASSERT(WordAnnounced_A, win_ann_i |=> win_we_i, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ApplyOnIdle_A, (apply_i || last_i) && (!active_q || done_q), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ApplyUnfilled_A, (apply_i || last_i) && !ready_q, clk_i, !rst_ni)
 

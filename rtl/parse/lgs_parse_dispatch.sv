@@ -42,21 +42,21 @@ module lgs_parse_dispatch
 
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
-  disp_state_e                               state_q;
-  disp_state_e                               state_d;
-  logic                                      busy_q;
-  logic        [NumPorts-1:0][  CreditW-1:0] credit_q;
-  logic        [NumPorts-1:0][CtxCountW-1:0] in_use_q;
-  logic        [NumPorts-1:0][     SeqW-1:0] seq_q;
+  disp_state_e                                   state_q;
+  disp_state_e                                   state_d;
+  logic                                          busy_q;
+  logic            [NumPorts-1:0][  CreditW-1:0] credit_q;
+  logic            [NumPorts-1:0][CtxCountW-1:0] in_use_q;
+  logic            [NumPorts-1:0][     SeqW-1:0] seq_q;
 
   // inputs are registered, so a popped descriptor is still seen for two cycles after the
   // admission and its port sits out those cycles
-  lgs_frame_desc_t [NumPorts-1:0] desc_q;
-  logic            [NumPorts-1:0] desc_valid_q;
-  logic                           enable_q;
-  logic                           epoch_q;
-  logic            [NumPorts-1:0] recent1_q;
-  logic            [NumPorts-1:0] recent2_q;
+  lgs_frame_desc_t [NumPorts-1:0]                desc_q;
+  logic            [NumPorts-1:0]                desc_valid_q;
+  logic                                          enable_q;
+  logic                                          epoch_q;
+  logic            [NumPorts-1:0]                recent1_q;
+  logic            [NumPorts-1:0]                recent2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -73,15 +73,15 @@ module lgs_parse_dispatch
   end
 
   // registered admission, stamped with the cycle of the pop
-  logic                           admit_valid_q;
-  logic             [EngineW-1:0] admit_engine_q;
-  logic             [ LocalW-1:0] admit_local_q;
-  logic             [   CtxW-1:0] admit_flat_q;
-  lgs_parse_admit_t               admit_q;
+  logic                            admit_valid_q;
+  logic             [ EngineW-1:0] admit_engine_q;
+  logic             [  LocalW-1:0] admit_local_q;
+  logic             [    CtxW-1:0] admit_flat_q;
+  lgs_parse_admit_t                admit_q;
   logic             [NumPorts-1:0] pop_q;
 
   // commit pause, until no context is in use or about to be
-  logic                           empty;
+  logic                            empty;
 
   assign empty = (ctx_active_i == '0) && !admit_valid_q;
 
@@ -110,14 +110,14 @@ module lgs_parse_dispatch
 
   // engine choice: the fewest contexts started or waiting to start, among engines with a free
   // context and fewer than two per step slot
-  logic [  NumCtx-1:0]                    taken_ctx;
-  logic [NumEngines-1:0][      LoadW-1:0] engine_load;
-  logic [NumEngines-1:0]                  engine_ok;
-  logic [NumEngines-1:0][      LoadW:0]   tree_load;
-  logic [NumEngines-1:0][    EngineW-1:0] tree_idx;
-  logic [   EngineW-1:0]                  engine_pick;
-  logic [    LocalW-1:0]                  local_pick;
-  logic                                   ctx_ok;
+  logic [    NumCtx-1:0]              taken_ctx;
+  logic [NumEngines-1:0][  LoadW-1:0] engine_load;
+  logic [NumEngines-1:0]              engine_ok;
+  logic [NumEngines-1:0][    LoadW:0] tree_load;
+  logic [NumEngines-1:0][EngineW-1:0] tree_idx;
+  logic [   EngineW-1:0]              engine_pick;
+  logic [    LocalW-1:0]              local_pick;
+  logic                               ctx_ok;
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
@@ -133,7 +133,7 @@ module lgs_parse_dispatch
         spare |= !taken_ctx[e*CtxPerEngine+l];
       end
       engine_load[e] = (count > LocalCountW'(EngineLoadMax)) ? LoadW'(EngineLoadMax) : LoadW'(count);
-      engine_ok[e]   = spare && (count < LocalCountW'(EngineLoadMax));
+      engine_ok[e] = spare && (count < LocalCountW'(EngineLoadMax));
     end
 
     // minimum tree, the lower engine wins a tie, an engine that cannot take a frame is last
@@ -221,19 +221,19 @@ module lgs_parse_dispatch
         in_use_q[p] <= in_use_q[p] + CtxCountW'(taken[p]) - CtxCountW'(released[p]);
         if (taken[p]) seq_q[p] <= seq_q[p] + 1'b1;
       end
-      recent1_q              <= taken;
-      recent2_q              <= recent1_q;
-      pop_q                  <= taken;
-      admit_valid_q          <= admit;
-      admit_engine_q         <= engine_pick;
-      admit_local_q          <= local_pick;
-      admit_flat_q           <= CtxW'(int'(engine_pick) * CtxPerEngine) + CtxW'(local_pick);
-      admit_q.port           <= grant_idx;
-      admit_q.seq            <= seq_q[grant_idx];
-      admit_q.epoch          <= epoch_q;
-      admit_q.ts_ingress     <= time_i + 1'b1;
-      admit_q.len            <= desc_q[grant_idx].len;
-      admit_q.ptr            <= desc_q[grant_idx].ptr;
+      recent1_q          <= taken;
+      recent2_q          <= recent1_q;
+      pop_q              <= taken;
+      admit_valid_q      <= admit;
+      admit_engine_q     <= engine_pick;
+      admit_local_q      <= local_pick;
+      admit_flat_q       <= CtxW'(int'(engine_pick) * CtxPerEngine) + CtxW'(local_pick);
+      admit_q.port       <= grant_idx;
+      admit_q.seq        <= seq_q[grant_idx];
+      admit_q.epoch      <= epoch_q;
+      admit_q.ts_ingress <= time_i + 1'b1;
+      admit_q.len        <= desc_q[grant_idx].len;
+      admit_q.ptr        <= desc_q[grant_idx].ptr;
     end
   end
 

@@ -4,26 +4,27 @@ module lgs_parse_engine
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic              [         EngineW-1:0]            engine_i,
-    input  logic                                                alloc_valid_i,
-    input  logic              [          LocalW-1:0]            alloc_ctx_i,
-    input  lgs_parse_admit_t                                    alloc_i,
-    input  lgs_parse_init_t                                     init_i,
-    input  lgs_parse_win_wr_t [        NumPorts-1:0]            win_wr_i,
-    input  logic              [ParseTcamEntries-1:0]            entry_valid_i,
-    input  logic              [ParseTcamEntries-1:0][KeyW-1:0]  entry_value_i,
-    input  logic              [ParseTcamEntries-1:0][KeyW-1:0]  entry_mask_i,
-    input  lgs_parse_action_t [ParseTcamEntries-1:0]            entry_action_i,
-    output logic              [     ParseStateW-1:0]            policy_state_o,
-    input  lgs_policy_e                                         policy_i,
-    output logic              [    CtxPerEngine-1:0]            active_o,
-    output logic              [    CtxPerEngine-1:0]            done_o,
-    output logic              [    CtxPerEngine-1:0][PortW-1:0] port_o,
-    output logic              [    CtxPerEngine-1:0][ SeqW-1:0] seq_o,
-    output lgs_parse_result_t [    CtxPerEngine-1:0]            result_o,
-    input  logic              [    CtxPerEngine-1:0]            free_i
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic               [         EngineW-1:0]            engine_i,
+    input  logic                                                 alloc_valid_i,
+    input  logic               [          LocalW-1:0]            alloc_ctx_i,
+    input  lgs_parse_admit_t                                     alloc_i,
+    input  lgs_parse_init_t                                      init_i,
+    input  lgs_parse_win_ann_t [        NumPorts-1:0]            win_ann_i,
+    input  lgs_parse_win_wr_t  [        NumPorts-1:0]            win_wr_i,
+    input  logic               [ParseTcamEntries-1:0]            entry_valid_i,
+    input  logic               [ParseTcamEntries-1:0][ KeyW-1:0] entry_value_i,
+    input  logic               [ParseTcamEntries-1:0][ KeyW-1:0] entry_mask_i,
+    input  lgs_parse_action_t  [ParseTcamEntries-1:0]            entry_action_i,
+    output logic               [     ParseStateW-1:0]            policy_state_o,
+    input  lgs_policy_e                                          policy_i,
+    output logic               [    CtxPerEngine-1:0]            active_o,
+    output logic               [    CtxPerEngine-1:0]            done_o,
+    output logic               [    CtxPerEngine-1:0][PortW-1:0] port_o,
+    output logic               [    CtxPerEngine-1:0][ SeqW-1:0] seq_o,
+    output lgs_parse_result_t  [    CtxPerEngine-1:0]            result_o,
+    input  logic               [    CtxPerEngine-1:0]            free_i
 );
 
   lgs_parse_ctx_view_t [CtxPerEngine-1:0]                       view;
@@ -43,15 +44,32 @@ module lgs_parse_engine
   // window word addressed to this engine, at most one per cycle because the fetch unit never
   // has two requests for one engine outstanding
   logic                [    NumPorts-1:0]                       win_writers;
+  logic                [    NumPorts-1:0]                       ann_writers;
   lgs_parse_win_wr_t                                            win;
+  lgs_parse_win_ann_t                                           ann;
 
   always_comb begin
     win = '0;
+    ann = '0;
     for (int p = 0; p < NumPorts; p++) begin
       win_writers[p] = win_wr_i[p].valid && (win_wr_i[p].ctx[TagW-1:LocalW] == engine_i);
+      ann_writers[p] = win_ann_i[p].valid && (win_ann_i[p].ctx[TagW-1:LocalW] == engine_i);
       if (win_writers[p]) begin
         win = win_wr_i[p];
       end
+      if (ann_writers[p]) begin
+        ann = win_ann_i[p];
+      end
+    end
+  end
+
+  // a frame can be chosen for output in the cycle its last step is written, because the
+  // arbiter reads the context one cycle later
+  logic [CtxPerEngine-1:0] done;
+
+  always_comb begin
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      done_o[l] = done[l] || (update.valid && update.last && (update.ctx == LocalW'(l)));
     end
   end
 
@@ -127,6 +145,7 @@ module lgs_parse_engine
         .rst_ni      (rst_ni),
         .alloc_i     (alloc_valid_i && (alloc_ctx_i == LocalW'(l))),
         .admit_i     (alloc_i),
+        .win_ann_i   (ann.valid && (ann.ctx[LocalW-1:0] == LocalW'(l))),
         .win_we_i    (win.valid && (win.ctx[LocalW-1:0] == LocalW'(l))),
         .win_word_i  (win.word),
         .win_data_i  (win.data),
@@ -136,7 +155,7 @@ module lgs_parse_engine
         .write_i     (write),
         .free_i      (free_i[l]),
         .active_o    (active_o[l]),
-        .done_o      (done_o[l]),
+        .done_o      (done[l]),
         .view_o      (view[l]),
         .window_o    (window[l]),
         .port_o      (port_o[l]),
@@ -147,5 +166,6 @@ module lgs_parse_engine
 
   `LGS_ASSERT_KNOWN(EngineKnown_A, engine_i, clk_i, !rst_ni)
   `LGS_ASSERT(OneWindowWord_A, $onehot0(win_writers), clk_i, !rst_ni)
+  `LGS_ASSERT(OneAnnounce_A, $onehot0(ann_writers), clk_i, !rst_ni)
 
 endmodule

@@ -155,7 +155,7 @@ module lgs_parse_extract
 
   assign kill_o     = kill_q;
   assign kill_ctx_o = kill_ctx_q;
-  assign stack_off = DstW'(step_i.depth) * DstW'(action.stack_stride);
+  assign stack_off  = DstW'(step_i.depth) * DstW'(action.stack_stride);
 
   logic [CsumAddrWords-1:0][15:0] addr_word;
   logic [    CsumPairs-1:0][16:0] addr_pair;

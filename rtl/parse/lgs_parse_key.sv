@@ -22,12 +22,12 @@ module lgs_parse_key
 
   // lookahead pieces of the picked window, zero from the limit on
   logic [WindowBytes-1:0][7:0] window;
-  logic [   ParseStateW-1:0] state;
-  logic [          PosW-1:0] pos0;
-  logic [          PosW-1:0] pos1;
-  logic [          PosW-1:0] limit;
-  logic [             1:0][7:0] piece0;
-  logic [             1:0][7:0] piece1;
+  logic [ParseStateW-1:0]      state;
+  logic [       PosW-1:0]      pos0;
+  logic [       PosW-1:0]      pos1;
+  logic [       PosW-1:0]      limit;
+  logic [            1:0][7:0] piece0;
+  logic [            1:0][7:0] piece1;
 
   assign window = window_i[pick_i];
   assign state  = loop_i[pick_i].state;
@@ -51,23 +51,23 @@ module lgs_parse_key
       .data_o  (piece1)
   );
 
-  lgs_parse_key_t      key_d;
-  lgs_parse_key_t      key_q;
+  lgs_parse_key_t            key_d;
+  lgs_parse_key_t            key_q;
   logic           [KeyW-1:0] key;
 
   always_comb begin
-    key_d           = '0;
-    key_d.valid     = pick_valid_i;
-    key_d.ctx       = pick_i;
+    key_d = '0;
+    key_d.valid = pick_valid_i;
+    key_d.ctx = pick_i;
     key_d.lookahead = {
       (pos0 >= limit) ? 8'h00 : piece0[0],
       ((pos0 + PosW'(1)) >= limit) ? 8'h00 : piece0[1],
       (pos1 >= limit) ? 8'h00 : piece1[0],
       ((pos1 + PosW'(1)) >= limit) ? 8'h00 : piece1[1]
     };
-    key_d.trunc0    = (pos0 + PosW'(2)) > limit;
-    key_d.trunc1    = (pos1 + PosW'(2)) > limit;
-    key             = {state, key_d.lookahead};
+    key_d.trunc0 = (pos0 + PosW'(2)) > limit;
+    key_d.trunc1 = (pos1 + PosW'(2)) > limit;
+    key = {state, key_d.lookahead};
 
     // compare only, the priority among hits is the next cycle's read
     for (int i = 0; i < ParseTcamEntries; i++) begin

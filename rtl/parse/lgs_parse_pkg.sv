@@ -150,6 +150,12 @@ package lgs_parse_pkg;
     logic [BufWordW-1:0] data;
   } lgs_parse_win_wr_t;
 
+  // window word that arrives in the next cycle
+  typedef struct packed {
+    logic            valid;
+    logic [TagW-1:0] ctx;
+  } lgs_parse_win_ann_t;
+
   // finished context as seen by the output arbiter. csum[k].l4_sum holds the address sum of
   // level k here, and the output stage adds the region sum to it
   typedef struct packed {

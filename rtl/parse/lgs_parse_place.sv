@@ -11,16 +11,16 @@ module lgs_parse_place
     output lgs_parse_write_t  write_o
 );
 
-  logic        [     RunMaxBytes-1:0][ 7:0] run_data_i;
-  logic        [         RunLenW-1:0]       run_bytes_i;
-  logic        [            DstW-1:0]       dst_i;
-  logic        [NumFieldExtracts-1:0]       fx_en_i;
-  lgs_cnt_id_t [NumFieldExtracts-1:0]       fx_dst_i;
-  logic        [NumFieldExtracts-1:0][31:0] fx_value_i;
-  lgs_parse_write_t                         write_d;
-  lgs_parse_write_t                         write_q;
-  lgs_parse_update_t                        update_d;
-  lgs_parse_update_t                        update_q;
+  logic              [     RunMaxBytes-1:0][ 7:0] run_data_i;
+  logic              [         RunLenW-1:0]       run_bytes_i;
+  logic              [            DstW-1:0]       dst_i;
+  logic              [NumFieldExtracts-1:0]       fx_en_i;
+  lgs_cnt_id_t       [NumFieldExtracts-1:0]       fx_dst_i;
+  logic              [NumFieldExtracts-1:0][31:0] fx_value_i;
+  lgs_parse_write_t                               write_d;
+  lgs_parse_write_t                               write_q;
+  lgs_parse_update_t                              update_d;
+  lgs_parse_update_t                              update_q;
 
   assign run_data_i  = apply_i.run_data;
   assign run_bytes_i = apply_i.run_bytes;

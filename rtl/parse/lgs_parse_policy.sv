@@ -4,13 +4,13 @@ module lgs_parse_policy
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
     // parse targets are not stage-addressed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_cfg_wr_t                                        cfg_i,
+    input  lgs_cfg_wr_t                                         cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                               copy_i,
+    input  logic                                                copy_i,
     input  logic              [NumEngines-1:0][ParseStateW-1:0] state_i,
     output lgs_policy_e       [NumEngines-1:0]                  policy_o,
     output lgs_parse_global_t                                   global_o

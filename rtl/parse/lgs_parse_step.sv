@@ -4,49 +4,49 @@ module lgs_parse_step
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                    clk_i,
-    input  logic                                    rst_ni,
-    input  logic                                    alloc_valid_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   alloc_valid_i,
     input  logic                [      LocalW-1:0] alloc_ctx_i,
-    input  lgs_parse_init_t                         init_i,
+    input  lgs_parse_init_t                        init_i,
     input  lgs_parse_ctx_view_t [CtxPerEngine-1:0] view_i,
     // only the context and the valid of the key cycle are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_parse_key_t                          key_i,
+    input  lgs_parse_key_t                         key_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lgs_parse_read_t                         read_i,
-    input  logic                                    kill_i,
+    input  lgs_parse_read_t                        read_i,
+    input  logic                                   kill_i,
     input  logic                [      LocalW-1:0] kill_ctx_i,
-    output logic                                    pick_valid_o,
+    output logic                                   pick_valid_o,
     output logic                [      LocalW-1:0] pick_o,
     output lgs_parse_loop_t     [CtxPerEngine-1:0] loop_o,
-    output lgs_parse_step_t                         step_o
+    output lgs_parse_step_t                        step_o
 );
 
-  lgs_parse_loop_t [CtxPerEngine-1:0] loop_q;
-  logic            [CtxPerEngine-1:0] term_q;
-  logic            [CtxPerEngine-1:0] started_q;
-  logic                               pick_valid_q;
-  logic            [      LocalW-1:0] pick_q;
-  logic            [      LocalW-1:0] rr_q;
-  lgs_parse_step_t                    step_d;
-  lgs_parse_step_t                    step_q;
+  lgs_parse_loop_t   [CtxPerEngine-1:0] loop_q;
+  logic              [CtxPerEngine-1:0] term_q;
+  logic              [CtxPerEngine-1:0] started_q;
+  logic                                 pick_valid_q;
+  logic              [      LocalW-1:0] pick_q;
+  logic              [      LocalW-1:0] rr_q;
+  lgs_parse_step_t                      step_d;
+  lgs_parse_step_t                      step_q;
 
   // use of the entry
-  lgs_parse_action_t                  action;
-  logic              [    LocalW-1:0] uc;
+  lgs_parse_action_t                    action;
+  logic              [      LocalW-1:0] uc;
   // the lookahead positions of the context were used in the key cycle
   /* verilator lint_off UNUSEDSIGNAL */
-  lgs_parse_loop_t                    cv;
+  lgs_parse_loop_t                      cv;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              [    DepthW-1:0] depth;
-  logic              [LookaheadW-1:0] field_bits;
-  logic              [ LenFieldW-1:0] field;
-  logic              [    ShiftW-1:0] scaled;
-  logic              [       PosW:0] next_cursor;
-  logic              [   CursorW-1:0] cursor;
-  logic                               budget;
-  logic              [           7:0] addr_off;
+  logic              [      DepthW-1:0] depth;
+  logic              [  LookaheadW-1:0] field_bits;
+  logic              [   LenFieldW-1:0] field;
+  logic              [      ShiftW-1:0] scaled;
+  logic              [          PosW:0] next_cursor;
+  logic              [     CursorW-1:0] cursor;
+  logic                                 budget;
+  logic              [             7:0] addr_off;
 
   always_comb begin
     action = read_i.action;
@@ -161,14 +161,14 @@ module lgs_parse_step
 
       // a new frame
       if (alloc_valid_i) begin
-        loop_q[alloc_ctx_i].state     <= init_i.state;
-        loop_q[alloc_ctx_i].cursor    <= '0;
-        loop_q[alloc_ctx_i].pos0      <= PosW'(init_i.off0);
-        loop_q[alloc_ctx_i].pos1      <= PosW'(init_i.off1);
-        loop_q[alloc_ctx_i].steps     <= '0;
-        loop_q[alloc_ctx_i].depth     <= '0;
-        term_q[alloc_ctx_i]           <= 1'b0;
-        started_q[alloc_ctx_i]        <= 1'b0;
+        loop_q[alloc_ctx_i].state  <= init_i.state;
+        loop_q[alloc_ctx_i].cursor <= '0;
+        loop_q[alloc_ctx_i].pos0   <= PosW'(init_i.off0);
+        loop_q[alloc_ctx_i].pos1   <= PosW'(init_i.off1);
+        loop_q[alloc_ctx_i].steps  <= '0;
+        loop_q[alloc_ctx_i].depth  <= '0;
+        term_q[alloc_ctx_i]        <= 1'b0;
+        started_q[alloc_ctx_i]     <= 1'b0;
       end
     end
   end

@@ -4,18 +4,18 @@ module lgs_parse_store
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                               clk_i,
-    input  logic                                               rst_ni,
-    input  logic              [      BlockW-1:0]               block_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic              [      BlockW-1:0]           block_i,
     // parse targets are not stage-addressed and every chunk is written as it arrives
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_cfg_wr_t                                        cfg_i,
+    input  lgs_cfg_wr_t                                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                               copy_i,
-    output logic              [BlockEntries-1:0]               valid_o,
-    output logic              [BlockEntries-1:0][    KeyW-1:0] value_o,
-    output logic              [BlockEntries-1:0][    KeyW-1:0] mask_o,
-    output lgs_parse_action_t [BlockEntries-1:0]               action_o
+    input  logic                                           copy_i,
+    output logic              [BlockEntries-1:0]           valid_o,
+    output logic              [BlockEntries-1:0][KeyW-1:0] value_o,
+    output logic              [BlockEntries-1:0][KeyW-1:0] mask_o,
+    output lgs_parse_action_t [BlockEntries-1:0]           action_o
 );
 
   localparam int unsigned LocalIdxW = $clog2(BlockEntries);
@@ -81,7 +81,7 @@ module lgs_parse_store
       /* verilator lint_off UNUSEDSIGNAL */
       lgs_parse_entry_t e;
       /* verilator lint_on UNUSEDSIGNAL */
-      e = active_q[i];
+      e                        = active_q[i];
       valid_o[i]               = e.valid;
       value_o[i]               = {e.value_state, e.value_la};
       mask_o[i]                = {e.mask_state, e.mask_la};

@@ -4,17 +4,17 @@ module lgs_parse_tcam
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                                     clk_i,
-    input  logic                                                     rst_ni,
-    input  lgs_cfg_wr_t                                              cfg_i,
-    input  logic                                                     copy_i,
-    output logic              [ParseTcamEntries-1:0]                 valid_o,
-    output logic              [ParseTcamEntries-1:0][      KeyW-1:0] value_o,
-    output logic              [ParseTcamEntries-1:0][      KeyW-1:0] mask_o,
-    output lgs_parse_action_t [ParseTcamEntries-1:0]                 action_o,
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  lgs_cfg_wr_t                                               cfg_i,
+    input  logic                                                      copy_i,
+    output logic              [ParseTcamEntries-1:0]                  valid_o,
+    output logic              [ParseTcamEntries-1:0][       KeyW-1:0] value_o,
+    output logic              [ParseTcamEntries-1:0][       KeyW-1:0] mask_o,
+    output lgs_parse_action_t [ParseTcamEntries-1:0]                  action_o,
     input  logic              [      NumEngines-1:0][ParseStateW-1:0] policy_state_i,
-    output lgs_policy_e       [      NumEngines-1:0]                 policy_o,
-    output lgs_parse_global_t                                        global_o
+    output lgs_policy_e       [      NumEngines-1:0]                  policy_o,
+    output lgs_parse_global_t                                         global_o
 );
 
   // entry blocks

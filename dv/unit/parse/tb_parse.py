@@ -249,7 +249,7 @@ async def test_latency(dut):
     env.check()
     lat = [x for _, _, _, x in env.results]
     dut._log.info(f"8-step latency {lat}")
-    assert max(lat) <= 28, f"latency {max(lat)} cycles"
+    assert max(lat) <= 36, f"latency {max(lat)} cycles"
 
 
 @cocotb.test()
@@ -288,7 +288,7 @@ async def test_enable_and_credits(dut):
         await FallingEdge(dut.clk_i)
     assert not env.results
     env.enable = 1
-    for _ in range(250):
+    for _ in range(330):
         await FallingEdge(dut.clk_i)
     port0 = sum(1 for f, _, _, _ in env.results if f.port == 0)
     others = sum(1 for f, _, _, _ in env.results if f.port != 0)
@@ -313,6 +313,10 @@ async def test_commit_pause(dut):
             await env.commit()
     await finish(env, 40000)
     assert len(env.commits) == 3
+    pauses = [switch - load for load, switch in env.commits]
+    dut._log.info(f"commit pauses {pauses} cycles")
+    # the bound of the parser format document, with every window word granted within 10 cycles
+    assert max(pauses) <= 337, pauses
     epochs = {f.epoch for f, _, _, _ in env.results}
     assert epochs == {0, 1}, epochs
     policies = {r.policy for _, r, _, _ in env.results if r.perr}
@@ -347,7 +351,8 @@ async def test_reset_mid_traffic(dut):
         await FallingEdge(dut.clk_i)
     await env.drain(2000)
     f, r, s, _ = env.results[done_before]
-    assert f is first[0] and f.pop_cycle == 0, "descriptor not admitted in the first cycle"
+    # descriptors are registered on their way in, so the earliest pop is in the third cycle
+    assert f is first[0] and f.pop_cycle == 2, "first-cycle descriptor not popped in the third"
     assert (r.perr, s["kind"]) == (PERR_MISS, SLOT_DROP)
     assert len(env.ctrl_results) == 1
 
