@@ -70,7 +70,7 @@ Architecture review
      - With two interleaved packets and two windows per engine, a fetch can
        start only when a packet finishes.
      - high
-     - Four contexts per engine.
+     - Four contexts per engine, six since the three-cycle step (DR16).
      - parse ``test_throughput`` (one slot per cycle with 8-step frames on four
        ports)
    * - DR7
@@ -220,3 +220,68 @@ reviewed with the requirements and the changed plan only.
      - deparse ``header_rows_deep`` (twelve stages, 128 frames in flight on
        one lane); ``tb_targets.line_rate_64`` on the twelve-stage build
        (10,000 frames in 10,002 cycles, no drop)
+
+Parser step change
+------------------
+
+The parser missed the clock on the path from the parse TCAM's first-hit read
+to the engine's use of the entry. The change to a three-cycle step with three
+frames interleaved per engine, at least six contexts per engine, registered
+unit boundaries and layout by leaves was reviewed with the requirements and
+the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR15
+     - With the key, the compare, the first-hit read, the use of the entry and
+       the context each in a leaf with registered outputs, a context's next
+       key depends on a result four or five cycles old while it issues again
+       after three, so a header is parsed twice or the engine falls to three
+       steps in four or five cycles.
+     - critical
+     - The leaves are cut only at the three registers of the step. The key
+       leaf (``lgs_parse_key``) compares against entry values driven from the
+       storage flops, the first-hit read (``lgs_parse_hit``) is registered,
+       and the use leaf (``lgs_parse_step``) holds the state, cursor,
+       lookahead positions, depth counters and step count. The extracts
+       (``lgs_parse_extract``, ``lgs_parse_place``) reach the context later.
+     - parse ``test_throughput`` and ``test_engine_capacity`` (8.000 steps per
+       cycle, 1.000 per engine), ``test_random_entries``,
+       ``test_error_first_and_last_step``; leaf synthesis in the README
+   * - DR16
+     - A budget frame holds its context for about 108 cycles and the frames of
+       its port wait behind it, so the port buffer drops good frames when
+       budget frames recur faster than the spare capacity drains the backlog.
+     - high
+     - Six contexts per engine (48 in all) and a reset share of 24 per port.
+       Lane credits and header rows stay at 64 and 128, because the round
+       trip grows by 8 cycles.
+     - top level ``tb_targets.line_rate_64`` and
+       ``tb_targets.line_rate_budget`` at eight stages (figures in the
+       README); parse ``test_contention``
+   * - DR17
+     - The parser pauses dispatch at a commit until old-epoch frames have
+       left it, about 108 cycles behind a budget frame.
+     - medium
+     - Kept. The parser format document states the pause and its bound of
+       337 cycles with frames of at most 32 steps.
+     - parse ``test_commit_beside_budget_frames`` (four commits with 8-step
+       and budget frames in flight, pauses of 45 to 120 cycles),
+       ``test_commit_pause``
+   * - DR18
+     - Frames queue behind an engine that holds a budget frame, so 8-step
+       frames of other ports wait 21 to 36 cycles for a step slot.
+     - medium
+     - Dispatch takes the engine with the fewest started or waiting contexts
+       and gives no engine more than one waiting frame per step slot, and
+       started frames take the step slots first.
+     - parse ``test_latency_beside_budget_frames``, which fails: 8-step frames
+       wait up to 15 cycles at 85% of the step capacity (51 cycles pop to slot
+       against 44), a known issue of the README

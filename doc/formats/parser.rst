@@ -434,38 +434,48 @@ far shorter, because no frame holds a step slot for more than 24 cycles.
 Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^
 
-A parse step takes two cycles. In the first the lookahead is read from the
-window and compared with every TCAM entry, and every matching entry is
-marked. In the second the lowest marked entry is read, and the next state and
-cursor are written back. The checks of `Errors`_ other than ``PerrMiss`` and
-``PerrBudget`` are made in the cycle after, which is early enough to discard
-the next step of the frame before it writes anything. An engine interleaves
-the steps of at least two frames, so it completes one step per cycle whenever
-two of its contexts are ready. The context of a key cycle is chosen in the
-cycle before, and a context whose step is in the match cycle takes part unless
-that step is its last. The eight engines give eight steps per cycle, so frames
-of eight steps can be parsed at one per cycle, and a frame that runs to the
-32-step budget costs the parse time of four such frames. The run and field
-extracts, the address sums and the PHV writes follow in a pipeline of three
-more cycles that does not hold up the next step. After the output arbiter, the
-region sums of both checksum levels take ``CsumRegionLatency`` cycles and one
-more cycle adds them to the address sums.
+A parse step takes three cycles. In the key cycle the lookahead is read from
+the window and compared with every TCAM entry, and every matching entry is
+marked in a register. In the read cycle the lowest marked entry is read into a
+register. In the use cycle the length field, the next cursor, the lookahead
+positions, the stack depth and the step count are computed and written back.
+The checks of `Errors`_ other than ``PerrMiss`` and ``PerrBudget`` are made
+in the cycle after the use cycle, which is early enough to discard the next
+step of the frame before it writes anything.
+
+An engine interleaves the steps of three frames, one in each cycle of the
+step, so it completes one step per cycle whenever three of its contexts are
+ready. The context of a key cycle is chosen in the cycle before, among the
+ready contexts that are not in the key or the read cycle and not in the use
+cycle with their last step. Frames that have started go first, so a new frame
+takes a step slot only when a frame in progress has ended. The eight engines
+give eight steps per cycle, so frames of eight steps can be parsed at one per
+cycle, and a frame that runs to the 32-step budget costs the parse time of
+four such frames and holds its step slot for 96 cycles. A frame placed in an
+engine whose three step slots are busy waits for the first of them to end.
+The run and field extracts, the address sums and the placement into the PHV
+follow in a pipeline of four more cycles that does not hold up the next step.
+After the output arbiter, the region sums of both checksum levels take
+``CsumRegionLatency`` cycles and one more cycle adds them to the address
+sums.
 
 When no other frame competes, the slot of a 64-byte frame of eight steps is on
-``slot_o`` 28 cycles after the cycle in which its descriptor was popped. This
-is made of 4 cycles for the window fetch, 1 for the choice of the first step,
-16 for the steps, 3 for the extract pipeline, 1 for the output arbiter and 3
-for the checksum sums.
+``slot_o`` 36 cycles after the cycle in which its descriptor was popped. This
+is made of 3 cycles for the window fetch, 1 for the choice of the first step,
+24 for the steps, 4 for the checks, the sums and the placement, 1 for the
+output arbiter and 3 for the checksum sums.
 
 The unit testbench measured the following.
 
 ===============================================  ============================
 Case                                             Result
 ===============================================  ============================
-Lone 64-byte frame of 8 steps                    28 cycles, pop to ``slot_o``
-2,400 such frames on four ports, back to back    0.9963 slots per cycle
-Same run, without the first and last 200 slots   1.0000 slots per cycle
-Same run, engine steps                           7.98 steps per cycle
-Same run, latency                                28 to 40 cycles, mean 35.9
-1,600 such frames, steps of each engine          0.999 to 1.000 per cycle
+Lone 64-byte frame of 8 steps                    36 cycles, pop to ``slot_o``
+2,400 such frames on four ports, back to back    1.0000 slots per cycle
+Same run, engine steps                           8.000 steps per cycle
+Same run, latency                                36 cycles for every frame
+1,600 such frames, steps of each engine          1.000 per cycle
+8-step frames of three ports at line rate,       36 to 51 cycles, mean 38.6
+one budget frame every 40 cycles on the fourth
+Same traffic, four commits                       pauses of 45 to 120 cycles
 ===============================================  ============================

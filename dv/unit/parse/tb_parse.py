@@ -652,3 +652,32 @@ async def test_latency_beside_budget_frames(dut):
                   f"min {min(short_lat)} mean {sum(short_lat) / len(short_lat):.1f} "
                   f"max {max(short_lat)}")
     assert max(short_lat) <= 44, f"latency {max(short_lat)} cycles"
+
+
+@cocotb.test()
+async def test_commit_beside_budget_frames(dut):
+    """Commits while 8-step and budget frames are in flight: the pause and its bound."""
+    env = ParseEnv(dut, seed=30, gnt_prob=0.8, credit_delay=(150, 150))
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    before = len(env.commits)
+    rng = random.Random(30)
+    policies = [POLICY_CPU, POLICY_DROP, POLICY_CONTINUE]
+    for cycle in range(1500):
+        await FallingEdge(dut.clk_i)
+        if cycle % 4 == 0:
+            for p in (1, 2, 3):
+                env.add_frame(p, loop_frame(6, tail=rng.randrange(0, 40)))
+        if cycle % 40 == 0:
+            env.add_frame(0, loop_frame(40))
+        if cycle % 400 == 150 and env.commit_state is None and not env.cfg_queue:
+            env.program(g.standard_config(policy=policies[len(env.commits) % 3]))
+            cocotb.start_soon(env.commit())
+    await finish(env, 40000)
+    pauses = [switch - load for load, switch in env.commits[before:]]
+    lat = [x for _, _, _, x in env.results]
+    dut._log.info(f"commit pauses {pauses} cycles, pop-to-slot latency max {max(lat)}")
+    assert len(pauses) >= 3
+    # frames were in flight at every load, and the pause keeps the bound of the parser format
+    # document, with every window word granted within 10 cycles
+    assert min(pauses) > 24, pauses
+    assert max(pauses) <= 337, pauses
