@@ -24,6 +24,8 @@ export SDC_FILE = $(REPO)/syn/constraint.sdc
 # default build; each unit is run with the parameters its parent gives it
 PARAMS_lgs_top = NUM_STAGES 8 EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
 PARAMS_lgs_ctrl = NUM_STAGES 8 EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
+PARAMS_lgs_ctrl_host = NUM_STAGES 8 EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
+PARAMS_lgs_ctrl_engine = NUM_STAGES 8 TCAM_ENTRIES 128 SALU_DEPTH 4096
 PARAMS_lgs_stage = EXACT_DEPTH 1024 TCAM_ENTRIES 128 SALU_DEPTH 4096
 PARAMS_lgs_salu = DEPTH 4096
 PARAMS_lgs_exact = DEPTH 1024
@@ -39,6 +41,10 @@ CHILDREN_lgs_parse_engine = lgs_parse_ctx
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr
 CHILDREN_lgs_action = lgs_action_slot lgs_action_mem
+CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_build lgs_deparse_ipsum lgs_deparse_inner \
+  lgs_deparse_csum lgs_deparse_gap lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_lane
+CHILDREN_lgs_deparse_lane = lgs_deparse_beat
+CHILDREN_lgs_ctrl = lgs_ctrl_host lgs_ctrl_engine
 export UNIT_CHILDREN = $(CHILDREN_$(UNIT))
 export SYNTH_BLACKBOXES = $(UNIT_CHILDREN)
 MODEL_DIR ?= $(WORK_HOME)/models

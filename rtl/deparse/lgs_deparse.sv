@@ -35,26 +35,54 @@ module lgs_deparse
     output lgs_tx_drop_evt_t [NumPorts-1:0] drop_evt_o
 );
 
-  logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id;
-  lgs_deparse_global_t                              global_cfg;
-  logic                                             entry_valid;
-  logic                [     PortW-1:0]             entry_lane;
-  lgs_lane_entry_t                                  entry;
-  logic                                             row_valid;
-  logic                [     PortW-1:0]             row_lane;
-  logic                [   HdrRowW-1:0]             row;
+  logic                [  CfgBanks-1:0][ImageBytes-1:0][HdrIdW-1:0] hdr_id;
+  lgs_deparse_global_t [  CfgBanks-1:0]                             global_cfg;
 
+  logic                                                             entry_valid;
+  logic                [     PortW-1:0]                             entry_lane;
+  lgs_lane_entry_t                                                  entry;
+
+  logic                                                             frame_valid;
+  logic                [     PortW-1:0]                             frame_lane;
+  logic                [ImageBytes-1:0]                             frame_emit;
+  logic                                                             ip_valid;
+  lgs_csum_info_t                                                   ip_csum;
+  logic                [CsumLevels-1:0][ImageBytes-1:0]             ip_mask;
+  lgs_image_t                                                       ip_image;
+  logic                                                             inner_valid;
+  lgs_csum_info_t                                                   inner_csum;
+  lgs_image_t                                                       inner_image;
+  logic                                                             outer_valid;
+  lgs_csum_info_t                                                   outer_csum;
+  lgs_image_t                                                       outer_image;
+  lgs_image_t                                                       done_image;
+
+  logic                                                             gap_valid;
+  logic                [     PortW-1:0]                             gap_lane;
+  logic                [ImageBytes-1:0]                             gap_emit;
+  logic                [ImageBytes-1:0][           7:0]             gap_shift;
+  logic                                                             half_valid;
+  logic                [     PortW-1:0]                             half_lane;
+  logic                [ImageBytes-1:0]                             half_emit;
+  lgs_image_t                                                       half_image;
+  logic                [ImageBytes-1:0][           7:0]             half_shift;
+
+  logic                                                             row_valid;
+  logic                [     PortW-1:0]                             row_lane;
+  logic                [   HdrRowW-1:0]                             row;
+
+  // configuration banks
   lgs_deparse_cfg u_cfg (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg_i),
       .commit_i     (commit_i),
       .commit_busy_o(commit_busy_o),
-      .epoch_i      (slot_i.meta.epoch),
       .hdr_id_o     (hdr_id),
       .global_o     (global_cfg)
   );
 
+  // slot decode and lane entries
   lgs_deparse_build u_build (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -64,14 +92,93 @@ module lgs_deparse
       .entry_valid_o (entry_valid),
       .entry_lane_o  (entry_lane),
       .entry_o       (entry),
-      .row_valid_o   (row_valid),
-      .row_lane_o    (row_lane),
-      .row_o         (row),
+      .frame_valid_o (frame_valid),
+      .frame_lane_o  (frame_lane),
+      .csum_valid_o  (ip_valid),
+      .csum_o        (ip_csum),
+      .ip_mask_o     (ip_mask),
+      .image_o       (ip_image),
+      .emit_o        (frame_emit),
       .retire_valid_o(retire_valid_o),
       .retire_bank_o (retire_bank_o),
       .ctrl_rsp_o    (ctrl_rsp_o)
   );
 
+  // checksums: ipv4 headers, inner l4, outer l4
+  lgs_deparse_ipsum u_ipsum (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (ip_valid),
+      .csum_i   (ip_csum),
+      .ip_mask_i(ip_mask),
+      .image_i  (ip_image),
+      .valid_o  (inner_valid),
+      .csum_o   (inner_csum),
+      .image_o  (inner_image)
+  );
+
+  lgs_deparse_inner u_inner (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(inner_valid),
+      .csum_i (inner_csum),
+      .image_i(inner_image),
+      .valid_o(outer_valid),
+      .csum_o (outer_csum),
+      .image_o(outer_image)
+  );
+
+  lgs_deparse_csum u_csum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(outer_valid),
+      .csum_i (outer_csum),
+      .image_i(outer_image),
+      .image_o(done_image)
+  );
+
+  // compaction into the header row
+  lgs_deparse_gap u_gap (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(frame_valid),
+      .lane_i (frame_lane),
+      .emit_i (frame_emit),
+      .valid_o(gap_valid),
+      .lane_o (gap_lane),
+      .emit_o (gap_emit),
+      .shift_o(gap_shift)
+  );
+
+  lgs_deparse_pack_low u_pack_low (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(gap_valid),
+      .lane_i (gap_lane),
+      .emit_i (gap_emit),
+      .image_i(done_image),
+      .shift_i(gap_shift),
+      .valid_o(half_valid),
+      .lane_o (half_lane),
+      .emit_o (half_emit),
+      .image_o(half_image),
+      .shift_o(half_shift)
+  );
+
+  lgs_deparse_pack_high u_pack_high (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (half_valid),
+      .lane_i     (half_lane),
+      .emit_i     (half_emit),
+      .image_i    (half_image),
+      .shift_i    (half_shift),
+      .row_valid_o(row_valid),
+      .row_lane_o (row_lane),
+      .row_o      (row)
+  );
+
+  // egress lanes
   for (genvar p = 0; p < NumPorts; p++) begin : g_lane
     lgs_deparse_lane #(
         .LANE    (p),
@@ -103,5 +210,8 @@ module lgs_deparse
 
   `LGS_ASSERT_KNOWN(SlotKindKnown_A, slot_i.meta.kind, clk_i, !rst_ni)
   `LGS_ASSERT(CtrlRspOne_A, (slot_i.meta.kind == SlotCtrl) |=> ctrl_rsp_o.valid, clk_i, !rst_ni)
+  `LGS_ASSERT(EntryBeforeRow_A, entry_valid |-> ##(RowStage-EntryStage) row_valid, clk_i, !rst_ni)
+  `LGS_ASSERT(ImageWithRow_A, outer_valid |-> ##(RowStage-CsumOuterStage+1) row_valid, clk_i,
+              !rst_ni)
 
 endmodule

@@ -4,19 +4,23 @@ module lgs_deparse_build
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input lgs_slot_t                                        slot_i,
-    input logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id_i,
-    input lgs_deparse_global_t                              global_i,
+    input logic                                                           clk_i,
+    input logic                                                           rst_ni,
+    input lgs_slot_t                                                      slot_i,
+    input logic                [CfgBanks-1:0][ImageBytes-1:0][HdrIdW-1:0] hdr_id_i,
+    input lgs_deparse_global_t [CfgBanks-1:0]                             global_i,
 
     output logic                        entry_valid_o,
     output logic            [PortW-1:0] entry_lane_o,
     output lgs_lane_entry_t             entry_o,
 
-    output logic               row_valid_o,
-    output logic [  PortW-1:0] row_lane_o,
-    output logic [HdrRowW-1:0] row_o,
+    output logic                                            frame_valid_o,
+    output logic           [     PortW-1:0]                 frame_lane_o,
+    output logic                                            csum_valid_o,
+    output lgs_csum_info_t                                  csum_o,
+    output logic           [CsumLevels-1:0][ImageBytes-1:0] ip_mask_o,
+    output lgs_image_t                                      image_o,
+    output logic           [ImageBytes-1:0]                 emit_o,
 
     output logic          retire_valid_o,
     output logic          retire_bank_o,
@@ -27,26 +31,26 @@ module lgs_deparse_build
   localparam int unsigned OffW = 9;
   localparam int unsigned DistW = 11;
   localparam int unsigned HalfW = 11;
-  localparam int unsigned ImageStages = CsumDoneStage;
-  localparam int unsigned ShiftStage = ImageStages - 3;
-
-  typedef logic [ImageBytes-1:0][7:0] image_t;
 
   // slot decode
-  image_t                        image;
-  logic         [ImageBytes-1:0] emit;
-  logic                          is_frame;
-  logic                          is_pkt;
-  logic                          is_punt;
-  logic                          discard;
-  lgs_tx_drop_e                  reason;
-  lgs_tx_user_t                  user;
-  lgs_meta_t                     meta;
+  lgs_image_t                                       image;
+  logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id;
+  lgs_deparse_global_t                              global_cfg;
+  logic                [ImageBytes-1:0]             emit;
+  logic                                             is_frame;
+  logic                                             is_pkt;
+  logic                                             is_punt;
+  logic                                             discard;
+  lgs_tx_drop_e                                     reason;
+  lgs_tx_user_t                                     user;
+  lgs_meta_t                                        meta;
 
-  logic                          unused_fields;
+  logic                                             unused_fields;
 
   assign meta          = slot_i.meta;
-  assign unused_fields = ^{meta.ts_pipe, global_i.reserved};
+  assign hdr_id        = hdr_id_i[meta.epoch];
+  assign global_cfg    = global_i[meta.epoch];
+  assign unused_fields = ^{meta.ts_pipe, global_cfg.reserved};
   assign is_pkt        = (meta.kind == SlotPkt);
   assign is_punt       = (meta.kind == SlotPunt);
   assign is_frame      = is_pkt || is_punt || (meta.kind == SlotDrop);
@@ -54,7 +58,7 @@ module lgs_deparse_build
   always_comb begin
     for (int unsigned k = 0; k < ImageBytes; k++) begin
       image[k] = slot_i.phv.w[k/4][31-8*(k%4)-:8];
-      emit[k]  = is_pkt && meta.hdr_valid[hdr_id_i[k]];
+      emit[k]  = is_pkt && meta.hdr_valid[hdr_id[k]];
     end
   end
 
@@ -64,8 +68,8 @@ module lgs_deparse_build
     user.ts_ingress   = meta.ts_ingress;
     user.perr         = meta.perr;
     if (is_punt) begin
-      user.egress_port = global_i.cpu_port;
-      user.queue       = global_i.cpu_queue;
+      user.egress_port = global_cfg.cpu_port;
+      user.queue       = global_cfg.cpu_queue;
     end else begin
       user.egress_port    = slot_i.phv.b[CntEgressPort];
       user.queue          = slot_i.phv.b[CntEgressQueue][3:0];
@@ -84,27 +88,31 @@ module lgs_deparse_build
   end
 
   // stage 1
-  logic                           v1_q;
-  logic          [     PortW-1:0] lane1_q;
-  image_t                         image1_q;
-  logic          [ImageBytes-1:0] emit1_q;
-  logic                           discard1_q;
-  lgs_tx_drop_e                   reason1_q;
-  lgs_tx_user_t                   user1_q;
-  logic          [      OffW-1:0] payload_off1_q;
-  logic          [ FrameLenW-1:0] frame_len1_q;
-  logic          [  BufAddrW-1:0] buf_ptr1_q;
-  logic                           retire_q;
-  logic                           retire_bank_q;
-  lgs_ctrl_rsp_t                  ctrl_rsp_q;
+  logic                            v1_q;
+  logic                            pkt1_q;
+  logic           [     PortW-1:0] lane1_q;
+  lgs_image_t                      image1_q;
+  lgs_csum_info_t                  csum1_q;
+  logic           [ImageBytes-1:0] emit1_q;
+  logic                            discard1_q;
+  lgs_tx_drop_e                    reason1_q;
+  lgs_tx_user_t                    user1_q;
+  logic           [      OffW-1:0] payload_off1_q;
+  logic           [ FrameLenW-1:0] frame_len1_q;
+  logic           [  BufAddrW-1:0] buf_ptr1_q;
+  logic                            retire_q;
+  logic                            retire_bank_q;
+  lgs_ctrl_rsp_t                   ctrl_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v1_q       <= 1'b0;
+      pkt1_q     <= 1'b0;
       retire_q   <= 1'b0;
       ctrl_rsp_q <= '0;
     end else begin
       v1_q             <= is_frame;
+      pkt1_q           <= is_pkt;
       retire_q         <= is_frame;
       ctrl_rsp_q.valid <= (meta.kind == SlotCtrl);
       if (meta.kind == SlotCtrl) begin
@@ -118,6 +126,7 @@ module lgs_deparse_build
     retire_bank_q  <= meta.epoch;
     lane1_q        <= meta.port;
     image1_q       <= image;
+    csum1_q        <= meta.csum;
     emit1_q        <= emit;
     discard1_q     <= discard;
     reason1_q      <= reason;
@@ -130,6 +139,33 @@ module lgs_deparse_build
   assign retire_valid_o = retire_q;
   assign retire_bank_o  = retire_bank_q;
   assign ctrl_rsp_o     = ctrl_rsp_q;
+
+  // ipv4 header spans, from the length field of the incoming image
+  logic [CsumLevels-1:0][ImageBytes-1:0] ip_mask1_q;
+
+  for (genvar level = 0; level < CsumLevels; level++) begin : g_ip_mask
+    logic [         7:0] ip_off;
+    logic [         3:0] ihl;
+    logic [CsumPosW-1:0] stop;
+
+    assign ip_off = meta.csum[level].ip_off;
+    assign ihl    = image[ip_off][3:0];
+    assign stop   = CsumPosW'(ip_off) + CsumPosW'({ihl, 2'b00});
+
+    always_ff @(posedge clk_i) begin
+      for (int unsigned k = 0; k < ImageBytes; k++) begin
+        ip_mask1_q[level][k] <= (8'(k) >= ip_off) && (CsumPosW'(k) < stop);
+      end
+    end
+  end
+
+  assign frame_valid_o = v1_q;
+  assign frame_lane_o  = lane1_q;
+  assign csum_valid_o  = pkt1_q;
+  assign csum_o        = csum1_q;
+  assign ip_mask_o     = ip_mask1_q;
+  assign image_o       = image1_q;
+  assign emit_o        = emit1_q;
 
   // header length
   logic [ Groups-1:0][GroupCountW-1:0] group_count_d;
@@ -152,31 +188,31 @@ module lgs_deparse_build
   end
 
   // frame side information, stages 2 to 4
-  localparam int unsigned EntryStage = 4;
+  localparam int unsigned InfoStage = EntryStage - 1;
 
-  logic         [EntryStage:2]               v_q;
-  logic         [EntryStage:2][   PortW-1:0] lane_q;
-  logic         [EntryStage:2]               discard_q;
-  lgs_tx_drop_e [EntryStage:2]               reason_q;
-  lgs_tx_user_t [EntryStage:2]               user_q;
-  logic         [         3:2][    OffW-1:0] payload_off_q;
-  logic         [EntryStage:2][BufAddrW-1:0] buf_ptr_q;
+  logic         [InfoStage:2]               v_q;
+  logic         [InfoStage:2][   PortW-1:0] lane_q;
+  logic         [InfoStage:2]               discard_q;
+  lgs_tx_drop_e [InfoStage:2]               reason_q;
+  lgs_tx_user_t [InfoStage:2]               user_q;
+  logic         [        3:2][    OffW-1:0] payload_off_q;
+  logic         [InfoStage:2][BufAddrW-1:0] buf_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_q <= '0;
     end else begin
-      v_q <= {v_q[EntryStage-1:2], v1_q};
+      v_q <= {v_q[InfoStage-1:2], v1_q};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    lane_q        <= {lane_q[EntryStage-1:2], lane1_q};
-    discard_q     <= {discard_q[EntryStage-1:2], discard1_q};
-    reason_q      <= {reason_q[EntryStage-1:2], reason1_q};
-    user_q        <= {user_q[EntryStage-1:2], user1_q};
+    lane_q        <= {lane_q[InfoStage-1:2], lane1_q};
+    discard_q     <= {discard_q[InfoStage-1:2], discard1_q};
+    reason_q      <= {reason_q[InfoStage-1:2], reason1_q};
+    user_q        <= {user_q[InfoStage-1:2], user1_q};
     payload_off_q <= {payload_off_q[2], payload_off1_q};
-    buf_ptr_q     <= {buf_ptr_q[EntryStage-1:2], buf_ptr1_q};
+    buf_ptr_q     <= {buf_ptr_q[InfoStage-1:2], buf_ptr1_q};
   end
 
   // payload length and buffer words, stage 2
@@ -194,13 +230,13 @@ module lgs_deparse_build
   end
 
   logic [FrameLenW-1:0]             pay_len3_q;
-  logic [ EntryStage:3][ HalfW-1:0] last_half_q;
-  logic [ EntryStage:3][BufAddrW:0] free_blocks_q;
+  logic [  InfoStage:3][ HalfW-1:0] last_half_q;
+  logic [  InfoStage:3][BufAddrW:0] free_blocks_q;
 
   always_ff @(posedge clk_i) begin
     pay_len3_q    <= pay_len2_q;
-    last_half_q   <= {last_half_q[EntryStage-1:3], last_half2_q};
-    free_blocks_q <= {free_blocks_q[EntryStage-1:3], free_blocks2_q};
+    last_half_q   <= {last_half_q[InfoStage-1:3], last_half2_q};
+    free_blocks_q <= {free_blocks_q[InfoStage-1:3], free_blocks2_q};
   end
 
   // total length and alignment, stage 4
@@ -273,187 +309,20 @@ module lgs_deparse_build
     if (!rst_ni) begin
       entry_valid_q <= 1'b0;
     end else begin
-      entry_valid_q <= v_q[EntryStage];
+      entry_valid_q <= v_q[InfoStage];
     end
   end
 
   always_ff @(posedge clk_i) begin
     entry_q      <= entry_d;
-    entry_lane_q <= lane_q[EntryStage];
+    entry_lane_q <= lane_q[InfoStage];
   end
 
   assign entry_valid_o = entry_valid_q;
   assign entry_lane_o  = entry_lane_q;
   assign entry_o       = entry_q;
 
-  // checksums on the image pipeline
-  image_t image_fixed;
-
-  lgs_deparse_csum u_csum (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (is_pkt),
-      .csum_i     (meta.csum),
-      .image_i    (image),
-      .image_reg_i(image1_q),
-      .image_o    (image_fixed)
-  );
-
-  logic [ImageStages:2][ImageBytes-1:0] emit_q;
-  logic [ImageStages:5]                 row_v_q;
-  logic [ImageStages:5][     PortW-1:0] row_lane_q;
-
-  always_ff @(posedge clk_i) begin
-    emit_q <= {emit_q[ImageStages-1:2], emit1_q};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_v_q <= '0;
-    end else begin
-      row_v_q <= {row_v_q[ImageStages-1:5], v_q[4]};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_lane_q <= {row_lane_q[ImageStages-1:5], lane_q[4]};
-  end
-
-  // shift of each byte, in the last three image stages
-  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_d;
-  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_q;
-  logic [    Groups-2:0][GroupCountW-1:0]                  gaps_d;
-  logic [    Groups-2:0][GroupCountW-1:0]                  gaps_q;
-  logic [    Groups-1:0][            7:0]                  base_d;
-  logic [    Groups-1:0][            7:0]                  base_q;
-  logic [    Groups-1:0][ GroupBytes-1:0][            3:0] inner_late_q;
-  logic [ImageBytes-1:0][            7:0]                  shift_d;
-  logic [ImageBytes-1:0][            7:0]                  shift_q;
-
-  logic [    Groups-1:0][ GroupBytes-1:0][GroupCountW-1:0] gap_scan;
-
-  always_comb begin
-    for (int unsigned g = 0; g < Groups; g++) begin
-      gap_scan[g]   = group_scan(~emit_q[ShiftStage][GroupBytes*g+:GroupBytes]);
-      inner_d[g][0] = '0;
-      for (int unsigned i = 1; i < GroupBytes; i++) begin
-        inner_d[g][i] = gap_scan[g][i-1][3:0];
-      end
-    end
-    for (int unsigned g = 0; g < Groups - 1; g++) begin
-      gaps_d[g] = gap_scan[g][GroupBytes-1];
-    end
-  end
-
-  // group prefix as a log-depth scan
-  localparam int unsigned ScanLevels = $clog2(Groups);
-
-  logic [ScanLevels:0][Groups-1:0][7:0] scan;
-
-  for (genvar g = 0; g < Groups; g++) begin : g_scan_in
-    if (g == 0) begin : g_first
-      assign scan[0][g] = '0;
-    end else begin : g_rest
-      assign scan[0][g] = 8'(gaps_q[g-1]);
-    end
-  end
-
-  for (genvar level = 0; level < ScanLevels; level++) begin : g_scan
-    for (genvar g = 0; g < Groups; g++) begin : g_group
-      if (g >= (1 << level)) begin : g_add
-        assign scan[level+1][g] = scan[level][g] + scan[level][g-(1<<level)];
-      end else begin : g_pass
-        assign scan[level+1][g] = scan[level][g];
-      end
-    end
-  end
-
-  assign base_d = scan[ScanLevels];
-
-  always_comb begin
-    for (int unsigned k = 0; k < ImageBytes; k++) begin
-      shift_d[k] = base_q[k/GroupBytes] + 8'(inner_late_q[k/GroupBytes][k%GroupBytes]);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    inner_q <= inner_d;
-    gaps_q <= gaps_d;
-    base_q <= base_d;
-    inner_late_q <= inner_q;
-    shift_q <= shift_d;
-  end
-
-  // compaction in two halves
-  logic   [ImageBytes-1:0]      half_valid_d;
-  image_t                       half_data_d;
-  logic   [ImageBytes-1:0][7:0] half_shift_d;
-  logic   [ImageBytes-1:0]      half_valid_q;
-  image_t                       half_data_q;
-  logic   [ImageBytes-1:0][7:0] half_shift_q;
-  logic   [ImageBytes-1:0]      packed_valid;
-  image_t                       packed_data;
-  logic   [ImageBytes-1:0][7:0] unused_shift;
-  logic                         row_valid_q;
-  logic   [     PortW-1:0]      row_lane_half_q;
-  logic                         row_v_half_q;
-  logic   [     PortW-1:0]      row_lane_out_q;
-  logic   [   HdrRowW-1:0]      row_q;
-
-  lgs_deparse_compact #(
-      .FIRST(0),
-      .COUNT(4)
-  ) u_compact_low (
-      .valid_i(emit_q[ImageStages]),
-      .data_i (image_fixed),
-      .shift_i(shift_q),
-      .valid_o(half_valid_d),
-      .data_o (half_data_d),
-      .shift_o(half_shift_d)
-  );
-
-  always_ff @(posedge clk_i) begin
-    half_valid_q    <= half_valid_d;
-    half_data_q     <= half_data_d;
-    half_shift_q    <= half_shift_d;
-    row_lane_half_q <= row_lane_q[ImageStages];
-  end
-
-  lgs_deparse_compact #(
-      .FIRST(4),
-      .COUNT(4)
-  ) u_compact_high (
-      .valid_i(half_valid_q),
-      .data_i (half_data_q),
-      .shift_i(half_shift_q),
-      .valid_o(packed_valid),
-      .data_o (packed_data),
-      .shift_o(unused_shift)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_v_half_q <= 1'b0;
-      row_valid_q  <= 1'b0;
-    end else begin
-      row_v_half_q <= row_v_q[ImageStages];
-      row_valid_q  <= row_v_half_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_lane_out_q <= row_lane_half_q;
-    for (int unsigned k = 0; k < ImageBytes; k++) begin
-      row_q[8*k+:8] <= packed_valid[k] ? packed_data[k] : 8'h00;
-    end
-  end
-
-  assign row_valid_o = row_valid_q;
-  assign row_lane_o  = row_lane_out_q;
-  assign row_o       = row_q;
-
   `LGS_ASSERT_KNOWN(KindKnown_A, slot_i.meta.kind, clk_i, !rst_ni)
-  `LGS_ASSERT(EntryBeforeRow_A, entry_valid_o |-> ##(ImageStages-3) row_valid_o, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(HeaderOverflow_A, entry_valid_o && entry_o.info.hdr_len > HdrLenW'(ImageBytes),
                     clk_i, !rst_ni)
 

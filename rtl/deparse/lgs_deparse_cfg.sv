@@ -4,17 +4,16 @@ module lgs_deparse_cfg
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  lgs_cfg_wr_t                                      cfg_i,
-    input  lgs_commit_t                                      commit_i,
-    output logic                                             commit_busy_o,
-    input  logic                                             epoch_i,
-    output logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id_o,
-    output lgs_deparse_global_t                              global_o
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  lgs_cfg_wr_t                                                    cfg_i,
+    input  lgs_commit_t                                                    commit_i,
+    output logic                                                           commit_busy_o,
+    output logic                [CfgBanks-1:0][ImageBytes-1:0][HdrIdW-1:0] hdr_id_o,
+    output lgs_deparse_global_t [CfgBanks-1:0]                             global_o
 );
 
-  localparam int unsigned NumBanks = 2;
+  localparam int unsigned NumBanks = CfgBanks;
 
   lgs_deparse_hdr_entry_t [HdrIdEntries-1:0]                   hdr_shadow_q;
   lgs_deparse_hdr_entry_t [    NumBanks-1:0][HdrIdEntries-1:0] hdr_bank_q;
@@ -57,8 +56,8 @@ module lgs_deparse_cfg
   end
 
   assign commit_busy_o = busy_q;
-  assign hdr_id_o      = hdr_bank_q[epoch_i];
-  assign global_o      = global_bank_q[epoch_i];
+  assign hdr_id_o      = hdr_bank_q;
+  assign global_o      = global_bank_q;
 
   `LGS_ASSERT_NEVER(WriteDuringLoad_A, commit_i.load && (hdr_write || global_write), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ChunkedEntry_A, (hdr_write || global_write) && !cfg_i.last, clk_i, !rst_ni)

@@ -36,14 +36,9 @@ module lgs_deparse_lane
 );
 
   localparam int unsigned HalfW = AxisDataW;
-  localparam int unsigned HalfDepth = 16;
-  localparam int unsigned HalfPtrW = $clog2(HalfDepth);
-  localparam int unsigned HalfCountW = HalfPtrW + 1;
-  // The port buffer refuses a payload read at most twice in a row, and at most
-  // once when the read was expected, so after the first word a read is taken
-  // at least every other cycle, which is the rate of the stream. Three halves
-  // at hand then carry a frame over the read latency without a gap.
-  localparam int unsigned StartHalves = 3;
+  localparam int unsigned HalfDepth = LaneHalves;
+  localparam int unsigned HalfPtrW = LaneHalfPtrW;
+  localparam int unsigned HalfCountW = LaneHalfCountW;
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned RowW = $clog2(HDR_ROWS);
   localparam int unsigned CountW = RowW + 1;
@@ -195,13 +190,9 @@ module lgs_deparse_lane
   logic [           1:0]            pop_count;
   logic [           1:0]            push_count;
   logic [           1:0]            reserve_count;
-  logic [     HalfW-1:0]            low_half;
-  logic [     HalfW-1:0]            high_half;
 
   assign push_count    = read2_q ? 2'(tag2_q[0]) + 2'(tag2_q[1]) : 2'd0;
   assign reserve_count = pay_take ? 2'(push_low) + 2'(push_high) : 2'd0;
-  assign low_half      = half_q[half_rd_ptr_q];
-  assign high_half     = half_q[half_rd_ptr_q+1'b1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,11 +297,7 @@ module lgs_deparse_lane
   logic                         out_ready;
   logic                         last_beat;
   logic                         payload_beat;
-  logic         [          1:0] need;
-  logic                         start_ok;
   logic         [    HalfW-1:0] hdr_half;
-  logic         [  2*HalfW-1:0] window;
-  logic         [AxisDataW-1:0] beat_data;
   logic         [AxisKeepW-1:0] beat_keep;
   lgs_tx_user_t                 beat_user;
 
@@ -325,16 +312,21 @@ module lgs_deparse_lane
   assign unused_hdr_len = ^act_q.hdr_len;
   assign last_beat = last_q;
   assign payload_beat = payload_q;
-  assign need = !payload_beat ? 2'd0 : (last_beat && !act_q.extra_half) ? 2'd1 : 2'd2;
-  assign start_ok = (beat_q != '0) || (half_count_q >= HalfCountW'(StartHalves))
-                    || (HalvesW'(half_count_q) >= act_q.halves);
   assign out_ready = !out_valid_q || tx_tready_i;
-  assign send               = active_q && !act_q.discard && out_ready && start_ok
-                              && (half_count_q >= HalfCountW'(need));
+  assign send = lane_send(
+      active_q,
+      act_q.discard,
+      out_valid_q,
+      tx_tready_i,
+      beat_q,
+      half_count_q,
+      act_q.halves,
+      payload_beat,
+      last_beat,
+      act_q.extra_half
+  );
   assign active_done = active_q && (act_q.discard || (send && last_beat));
   assign pop_count = !(send && payload_beat) ? 2'd0 : (last_beat && act_q.extra_half) ? 2'd2 : 2'd1;
-
-  assign window = {high_half, low_half} >> (8 * act_q.shift);
 
   always_comb begin
     hdr_half = '0;
@@ -344,11 +336,6 @@ module lgs_deparse_lane
       end
     end
     for (int unsigned i = 0; i < BeatBytes; i++) begin
-      if (HdrLenW'(i) < hdr_left_q) begin
-        beat_data[8*i+:8] = hdr_half[8*i+:8];
-      end else begin
-        beat_data[8*i+:8] = window[8*i+:8];
-      end
       beat_keep[i] = !last_beat || ((ShiftW + 1)'(i) < act_q.last_bytes);
     end
     beat_user     = act_q.user;
@@ -363,9 +350,30 @@ module lgs_deparse_lane
     end
   end
 
+  // beat data, from the payload halves and the header row
+  lgs_deparse_beat u_beat (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .half_i      (half_q),
+      .half_ptr_i  (half_rd_ptr_q),
+      .half_count_i(half_count_q),
+      .active_i    (active_q),
+      .discard_i   (act_q.discard),
+      .halves_i    (act_q.halves),
+      .extra_half_i(act_q.extra_half),
+      .shift_i     (act_q.shift),
+      .beat_i      (beat_q),
+      .payload_i   (payload_q),
+      .last_i      (last_q),
+      .hdr_half_i  (hdr_half),
+      .hdr_left_i  (hdr_left_q),
+      .out_valid_i (out_valid_q),
+      .tready_i    (tx_tready_i),
+      .data_o      (out_data_q)
+  );
+
   always_ff @(posedge clk_i) begin
     if (send) begin
-      out_data_q <= beat_data;
       out_keep_q <= beat_keep;
       out_last_q <= last_beat;
       out_user_q <= beat_user;

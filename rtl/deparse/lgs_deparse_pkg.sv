@@ -11,6 +11,8 @@ package lgs_deparse_pkg;
   localparam int unsigned BeatCountW = FrameLenW - ShiftW + 1;
   localparam int unsigned HdrIdsPerEntry = CfgDataW / HdrIdW;
   localparam int unsigned HdrIdEntries = ImageBytes / HdrIdsPerEntry;
+  // configuration banks, one per epoch bit
+  localparam int unsigned CfgBanks = 2;
 
   // checksum steps on the image pipeline (ipv4 headers, inner l4, outer l4),
   // each starting on the image that the previous one writes in its last stage
@@ -19,9 +21,24 @@ package lgs_deparse_pkg;
   localparam int unsigned CsumOuterStage = CsumInnerStage + CsumRegionLatency + 1;
   localparam int unsigned CsumDoneStage = CsumOuterStage + CsumRegionLatency + 1;
   localparam int unsigned CsumPosW = 9;
+
+  // slot stages of the lane entry and the header row, which follows two
+  // compaction steps on the finished image
+  localparam int unsigned EntryStage = 5;
+  localparam int unsigned RowStage = CsumDoneStage + 2;
+  localparam int unsigned ShiftStage = CsumDoneStage - 3;
   // the addresses (up to 32 bytes) and an ipv4 header (up to 60 bytes) span at
   // most 31 words, which is what their sums fold the image down to
   localparam int unsigned CsumWindowWords = 32;
+
+  typedef logic [ImageBytes-1:0][7:0] lgs_image_t;
+
+  // a checksum result to be written into the image
+  typedef struct packed {
+    logic                en;
+    logic [CsumPosW-1:0] pos;
+    logic [15:0]         value;
+  } lgs_csum_patch_t;
 
   typedef struct packed {
     logic [CfgDataW-12-1:0] reserved;
@@ -55,6 +72,46 @@ package lgs_deparse_pkg;
     logic                  first_skip;
     logic                  last_skip;
   } lgs_lane_entry_t;
+
+  // the 16-bit value written big-endian at byte pos
+  function automatic lgs_image_t put_word(lgs_image_t image, logic en, logic [CsumPosW-1:0] pos,
+                                          logic [15:0] value);
+    lgs_image_t out = image;
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      if (en && CsumPosW'(k) == pos) begin
+        out[k] = value[15:8];
+      end
+      if (en && CsumPosW'(k) == pos + 1'b1) begin
+        out[k] = value[7:0];
+      end
+    end
+    return out;
+  endfunction
+
+  // payload halves a lane holds
+  localparam int unsigned LaneHalves = 16;
+  localparam int unsigned LaneHalfPtrW = $clog2(LaneHalves);
+  localparam int unsigned LaneHalfCountW = LaneHalfPtrW + 1;
+  // The port buffer refuses a payload read at most twice in a row, and at most
+  // once when the read was expected, so after the first word a read is taken
+  // at least every other cycle, which is the rate of the stream. Three halves
+  // at hand then carry a frame over the read latency without a gap.
+  localparam int unsigned LaneStartHalves = 3;
+
+  // whether a lane sends a beat this cycle; the lane control and its beat
+  // datapath each decide it from the same registers
+  function automatic logic lane_send(
+      logic active, logic discard, logic out_valid, logic tready, logic [BeatCountW-1:0] beat,
+      logic [LaneHalfCountW-1:0] half_count, logic [HalvesW-1:0] halves, logic payload, logic last,
+      logic extra_half);
+    logic [1:0] need;
+    logic       start_ok;
+    need = !payload ? 2'd0 : (last && !extra_half) ? 2'd1 : 2'd2;
+    start_ok = (beat != '0) || (half_count >= LaneHalfCountW'(LaneStartHalves))
+               || (HalvesW'(half_count) >= halves);
+    return active && !discard && (!out_valid || tready) && start_ok
+           && (half_count >= LaneHalfCountW'(need));
+  endfunction
 
   localparam int unsigned GroupBytes = 16;
   localparam int unsigned GroupCountW = $clog2(GroupBytes + 1);

@@ -976,7 +976,7 @@ async def latency(dut):
     bench = await setup(dut, 30, refuse=0.0, ready=(1.0,) * 4, idle=0.0)
     rng = bench.rng
     await bench.configure(0, layout_config())
-    build = dut.u_dut.u_build
+    rows = dut.u_dut.u_pack_high
     lanes = [dut.u_dut.g_lane[p].u_lane for p in range(PORTS)]
     to_row = []
     row_to_beat = []
@@ -989,7 +989,7 @@ async def latency(dut):
         async def watch(lane):
             while True:
                 await FallingEdge(dut.clk_i)
-                if int(build.row_valid_o.value) and "write" not in marks:
+                if int(rows.row_valid_o.value) and "write" not in marks:
                     marks["write"] = bench.cycle
                 if int(lanes[lane].row_read.value) and "read" not in marks:
                     marks["read"] = bench.cycle
