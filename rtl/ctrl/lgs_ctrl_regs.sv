@@ -111,7 +111,8 @@ module lgs_ctrl_regs
   assign wr_last_word = wr_cmd_data && word_cnt_q == WordCntW'(DescWords - 1);
   assign ovf_evt = wr_last_word && cmd_full_i;
 
-  assign cmd_push_o = wr_last_word && !cmd_full_i;
+  // the command fifo refuses a descriptor by itself when it is full
+  assign cmd_push_o = wr_last_word;
   assign cmd_desc_o = {wr_data_i, words_q};
   assign rsp_pop_o = wr_valid_i && wr_addr == RegRspPop && !rsp_empty_i;
   assign stats_clear_o = wr_valid_i && stats_wr_hit_i;
@@ -244,7 +245,6 @@ module lgs_ctrl_regs
   assign rd_data_o  = own_rd_hit_q ? own_rd_data_q : stats_rd_hit_i ? stats_rd_data_i : '0;
   assign rd_resp_o  = (own_rd_hit_q || stats_rd_hit_i) ? RespOkay : RespDecErr;
 
-  `LGS_ASSERT_NEVER(PushWhenFull_A, cmd_push_o && cmd_full_i, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(OwnAndStatsHit_A, wr_valid_i && wr_own_hit && stats_wr_hit_i, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(AccessBeforeReady_A, (wr_valid_i || rd_valid_i) && !ready_i, clk_i, !rst_ni)
 

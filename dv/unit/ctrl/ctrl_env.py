@@ -409,7 +409,7 @@ class Env:
 
             if int(d.s_axil_wvalid.value) and int(d.s_axil_wready.value):
                 self.w_handshakes.append(c)
-            rsp_present = not int(d.u_dut.rsp_empty.value)
+            rsp_present = not int(d.u_dut.u_host.rsp_empty.value)
             if rsp_present and not self.rsp_present:
                 self.rsp_arrivals.append(c)
             self.rsp_present = rsp_present

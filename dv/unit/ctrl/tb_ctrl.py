@@ -986,7 +986,7 @@ async def test_event_counters(dut):
 async def test_counter_saturation(dut):
     async def body(env):
         # 2^32 events do not fit in a simulation, so the count is placed just below the limit
-        stats = env.dut.u_dut.u_stats
+        stats = env.dut.u_dut.u_host.u_stats
         rx_index, sbe_index = 0, (ECC_SBE - RX_DROP) // 4
         flat = int(stats.cnt_q.value)
         flat |= (MASK32 - 1) << (32 * rx_index)
