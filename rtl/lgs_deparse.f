@@ -1,7 +1,10 @@
 -f rtl/lgs_common.f
 rtl/deparse/lgs_deparse_pkg.sv
 rtl/deparse/lgs_deparse_cfg.sv
+rtl/deparse/lgs_deparse_emit.sv
+rtl/deparse/lgs_deparse_ipv4.sv
 rtl/deparse/lgs_deparse_l4.sv
+rtl/deparse/lgs_deparse_region.sv
 rtl/deparse/lgs_deparse_ipsum.sv
 rtl/deparse/lgs_deparse_inner.sv
 rtl/deparse/lgs_deparse_csum.sv

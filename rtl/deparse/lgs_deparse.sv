@@ -56,6 +56,15 @@ module lgs_deparse
   lgs_csum_info_t                                                   outer_csum;
   lgs_image_t                                                       outer_image;
   lgs_image_t                                                       done_image;
+  lgs_csum_patch_t     [CsumLevels-1:0]                             ip_patch;
+  lgs_region_req_t                                                  inner_region;
+  lgs_l4_part_t                                                     inner_part;
+  logic                                                             inner_sum_valid;
+  logic                [          15:0]                             inner_sum;
+  lgs_region_req_t                                                  outer_region;
+  lgs_l4_part_t                                                     outer_part;
+  logic                                                             outer_sum_valid;
+  logic                [          15:0]                             outer_sum;
 
   logic                                                             gap_valid;
   logic                [     PortW-1:0]                             gap_lane;
@@ -83,11 +92,21 @@ module lgs_deparse
   );
 
   // slot decode and lane entries
+  lgs_deparse_emit u_emit (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .kind_i     (slot_i.meta.kind),
+      .epoch_i    (slot_i.meta.epoch),
+      .hdr_valid_i(slot_i.meta.hdr_valid),
+      .hdr_id_i   (hdr_id),
+      .emit_o     (frame_emit)
+  );
+
   lgs_deparse_build u_build (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .slot_i        (slot_i),
-      .hdr_id_i      (hdr_id),
+      .emit_i        (frame_emit),
       .global_i      (global_cfg),
       .entry_valid_o (entry_valid),
       .entry_lane_o  (entry_lane),
@@ -98,43 +117,96 @@ module lgs_deparse
       .csum_o        (ip_csum),
       .ip_mask_o     (ip_mask),
       .image_o       (ip_image),
-      .emit_o        (frame_emit),
       .retire_valid_o(retire_valid_o),
       .retire_bank_o (retire_bank_o),
       .ctrl_rsp_o    (ctrl_rsp_o)
   );
 
   // checksums: ipv4 headers, inner l4, outer l4
-  lgs_deparse_ipsum u_ipsum (
+  lgs_deparse_ipv4 u_ipv4 (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (ip_valid),
       .csum_i   (ip_csum),
       .ip_mask_i(ip_mask),
       .image_i  (ip_image),
-      .valid_o  (inner_valid),
-      .csum_o   (inner_csum),
-      .image_o  (inner_image)
+      .patch_o  (ip_patch)
+  );
+
+  lgs_deparse_ipsum u_ipsum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ip_valid),
+      .csum_i (ip_csum),
+      .image_i(ip_image),
+      .patch_i(ip_patch),
+      .valid_o(inner_valid),
+      .csum_o (inner_csum),
+      .image_o(inner_image)
+  );
+
+  lgs_deparse_l4 u_inner_l4 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (inner_valid),
+      .level_i (inner_csum[CsumInner]),
+      .image_i (inner_image),
+      .region_o(inner_region),
+      .part_o  (inner_part)
+  );
+
+  lgs_deparse_region u_inner_region (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (inner_region),
+      .image_i(inner_image),
+      .valid_o(inner_sum_valid),
+      .sum_o  (inner_sum)
   );
 
   lgs_deparse_inner u_inner (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (inner_valid),
+      .csum_i        (inner_csum),
+      .image_i       (inner_image),
+      .part_i        (inner_part),
+      .region_valid_i(inner_sum_valid),
+      .region_sum_i  (inner_sum),
+      .valid_o       (outer_valid),
+      .csum_o        (outer_csum),
+      .image_o       (outer_image)
+  );
+
+  lgs_deparse_l4 u_outer_l4 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (outer_valid),
+      .level_i (outer_csum[CsumOuter]),
+      .image_i (outer_image),
+      .region_o(outer_region),
+      .part_o  (outer_part)
+  );
+
+  lgs_deparse_region u_outer_region (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(inner_valid),
-      .csum_i (inner_csum),
-      .image_i(inner_image),
-      .valid_o(outer_valid),
-      .csum_o (outer_csum),
-      .image_o(outer_image)
+      .req_i  (outer_region),
+      .image_i(outer_image),
+      .valid_o(outer_sum_valid),
+      .sum_o  (outer_sum)
   );
 
   lgs_deparse_csum u_csum (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(outer_valid),
-      .csum_i (outer_csum),
-      .image_i(outer_image),
-      .image_o(done_image)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (outer_valid),
+      .csum_i        (outer_csum),
+      .image_i       (outer_image),
+      .part_i        (outer_part),
+      .region_valid_i(outer_sum_valid),
+      .region_sum_i  (outer_sum),
+      .image_o       (done_image)
   );
 
   // compaction into the header row

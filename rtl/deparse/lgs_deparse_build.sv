@@ -4,11 +4,11 @@ module lgs_deparse_build
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 (
-    input logic                                                           clk_i,
-    input logic                                                           rst_ni,
-    input lgs_slot_t                                                      slot_i,
-    input logic                [CfgBanks-1:0][ImageBytes-1:0][HdrIdW-1:0] hdr_id_i,
-    input lgs_deparse_global_t [CfgBanks-1:0]                             global_i,
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input lgs_slot_t                            slot_i,
+    input logic                [ImageBytes-1:0] emit_i,
+    input lgs_deparse_global_t [  CfgBanks-1:0] global_i,
 
     output logic                        entry_valid_o,
     output logic            [PortW-1:0] entry_lane_o,
@@ -20,7 +20,6 @@ module lgs_deparse_build
     output lgs_csum_info_t                                  csum_o,
     output logic           [CsumLevels-1:0][ImageBytes-1:0] ip_mask_o,
     output lgs_image_t                                      image_o,
-    output logic           [ImageBytes-1:0]                 emit_o,
 
     output logic          retire_valid_o,
     output logic          retire_bank_o,
@@ -33,24 +32,21 @@ module lgs_deparse_build
   localparam int unsigned HalfW = 11;
 
   // slot decode
-  lgs_image_t                                       image;
-  logic                [ImageBytes-1:0][HdrIdW-1:0] hdr_id;
-  lgs_deparse_global_t                              global_cfg;
-  logic                [ImageBytes-1:0]             emit;
-  logic                                             is_frame;
-  logic                                             is_pkt;
-  logic                                             is_punt;
-  logic                                             discard;
-  lgs_tx_drop_e                                     reason;
-  lgs_tx_user_t                                     user;
-  lgs_meta_t                                        meta;
+  lgs_image_t          image;
+  lgs_deparse_global_t global_cfg;
+  logic                is_frame;
+  logic                is_pkt;
+  logic                is_punt;
+  logic                discard;
+  lgs_tx_drop_e        reason;
+  lgs_tx_user_t        user;
+  lgs_meta_t           meta;
 
-  logic                                             unused_fields;
+  logic                unused_fields;
 
   assign meta          = slot_i.meta;
-  assign hdr_id        = hdr_id_i[meta.epoch];
   assign global_cfg    = global_i[meta.epoch];
-  assign unused_fields = ^{meta.ts_pipe, global_cfg.reserved};
+  assign unused_fields = ^{meta.ts_pipe, meta.hdr_valid, global_cfg.reserved};
   assign is_pkt        = (meta.kind == SlotPkt);
   assign is_punt       = (meta.kind == SlotPunt);
   assign is_frame      = is_pkt || is_punt || (meta.kind == SlotDrop);
@@ -58,7 +54,6 @@ module lgs_deparse_build
   always_comb begin
     for (int unsigned k = 0; k < ImageBytes; k++) begin
       image[k] = slot_i.phv.w[k/4][31-8*(k%4)-:8];
-      emit[k]  = is_pkt && meta.hdr_valid[hdr_id[k]];
     end
   end
 
@@ -88,21 +83,20 @@ module lgs_deparse_build
   end
 
   // stage 1
-  logic                            v1_q;
-  logic                            pkt1_q;
-  logic           [     PortW-1:0] lane1_q;
-  lgs_image_t                      image1_q;
-  lgs_csum_info_t                  csum1_q;
-  logic           [ImageBytes-1:0] emit1_q;
-  logic                            discard1_q;
-  lgs_tx_drop_e                    reason1_q;
-  lgs_tx_user_t                    user1_q;
-  logic           [      OffW-1:0] payload_off1_q;
-  logic           [ FrameLenW-1:0] frame_len1_q;
-  logic           [  BufAddrW-1:0] buf_ptr1_q;
-  logic                            retire_q;
-  logic                            retire_bank_q;
-  lgs_ctrl_rsp_t                   ctrl_rsp_q;
+  logic                           v1_q;
+  logic                           pkt1_q;
+  logic           [    PortW-1:0] lane1_q;
+  lgs_image_t                     image1_q;
+  lgs_csum_info_t                 csum1_q;
+  logic                           discard1_q;
+  lgs_tx_drop_e                   reason1_q;
+  lgs_tx_user_t                   user1_q;
+  logic           [     OffW-1:0] payload_off1_q;
+  logic           [FrameLenW-1:0] frame_len1_q;
+  logic           [ BufAddrW-1:0] buf_ptr1_q;
+  logic                           retire_q;
+  logic                           retire_bank_q;
+  lgs_ctrl_rsp_t                  ctrl_rsp_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +121,6 @@ module lgs_deparse_build
     lane1_q        <= meta.port;
     image1_q       <= image;
     csum1_q        <= meta.csum;
-    emit1_q        <= emit;
     discard1_q     <= discard;
     reason1_q      <= reason;
     user1_q        <= user;
@@ -165,7 +158,6 @@ module lgs_deparse_build
   assign csum_o        = csum1_q;
   assign ip_mask_o     = ip_mask1_q;
   assign image_o       = image1_q;
-  assign emit_o        = emit1_q;
 
   // header length
   logic [ Groups-1:0][GroupCountW-1:0] group_count_d;
@@ -176,7 +168,7 @@ module lgs_deparse_build
   always_comb begin
     for (int unsigned g = 0; g < Groups; g++) begin
       logic [GroupBytes-1:0][GroupCountW-1:0] running;
-      running          = group_scan(emit1_q[GroupBytes*g+:GroupBytes]);
+      running          = group_scan(emit_i[GroupBytes*g+:GroupBytes]);
       group_count_d[g] = running[GroupBytes-1];
     end
     hdr_len_d = group_total(group_count_q);

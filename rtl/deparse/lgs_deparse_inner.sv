@@ -4,11 +4,14 @@ module lgs_deparse_inner
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 (
-    input logic           clk_i,
-    input logic           rst_ni,
-    input logic           valid_i,
-    input lgs_csum_info_t csum_i,
-    input lgs_image_t     image_i,
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  valid_i,
+    input lgs_csum_info_t        csum_i,
+    input lgs_image_t            image_i,
+    input lgs_l4_part_t          part_i,
+    input logic                  region_valid_i,
+    input logic           [15:0] region_sum_i,
 
     output logic           valid_o,
     output lgs_csum_info_t csum_o,
@@ -33,27 +36,33 @@ module lgs_deparse_inner
     image_q <= ($bits(image_q))'({image_q, image_i});
   end
 
-  // inner l4 checksum over the image with its ipv4 checksums
-  logic                inner_en;
-  logic [CsumPosW-1:0] inner_pos;
-  logic [        15:0] inner_csum;
+  // inner l4 checksum, computed beside this step
+  lgs_csum_patch_t                patch;
+  logic                           patch_en_q;
+  logic            [CsumPosW-1:0] patch_pos_q;
+  logic            [        15:0] patch_value_q;
 
-  lgs_deparse_l4 u_inner (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(valid_i),
-      .level_i(csum_i[CsumInner]),
-      .image_i(image_i),
-      .en_o   (inner_en),
-      .pos_o  (inner_pos),
-      .csum_o (inner_csum)
-  );
+  assign patch = l4_patch(region_valid_i, region_sum_i, part_i);
 
-  assign image_o = put_word(image_q[CsumOuterStage], inner_en, inner_pos, inner_csum);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      patch_en_q <= 1'b0;
+    end else begin
+      patch_en_q <= patch.en;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    patch_pos_q   <= patch.pos;
+    patch_value_q <= patch.value;
+  end
+
+  assign image_o = put_word(image_q[CsumOuterStage], patch_en_q, patch_pos_q, patch_value_q);
   assign valid_o = valid_q[CsumOuterStage-1];
   assign csum_o  = csum_q[CsumOuterStage-1];
 
-  `LGS_ASSERT(InnerInTime_A, inner_en |-> $past(valid_o), clk_i, !rst_ni)
+  `LGS_ASSERT(InnerInTime_A, patch_en_q |-> $past(valid_o), clk_i, !rst_ni)
+  `LGS_ASSERT(SumsTogether_A, region_valid_i == part_i.valid, clk_i, !rst_ni)
   `LGS_ASSERT_INIT(StepLength_A, CsumOuterStage - CsumInnerStage == CsumRegionLatency + 1)
 
 endmodule

@@ -4,19 +4,18 @@ module lgs_deparse_ipsum
   import lgs_pkg::*;
   import lgs_deparse_pkg::*;
 (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic                                            valid_i,
-    input lgs_csum_info_t                                  csum_i,
-    input logic           [CsumLevels-1:0][ImageBytes-1:0] ip_mask_i,
-    input lgs_image_t                                      image_i,
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             valid_i,
+    input lgs_csum_info_t                   csum_i,
+    input lgs_image_t                       image_i,
+    input lgs_csum_patch_t [CsumLevels-1:0] patch_i,
 
     output logic           valid_o,
     output lgs_csum_info_t csum_o,
     output lgs_image_t     image_o
 );
 
-  localparam int unsigned Ipv4CsumOff = 10;
   localparam int unsigned First = CsumIpStage + 1;
   localparam int unsigned Last = CsumInnerStage;
 
@@ -24,73 +23,44 @@ module lgs_deparse_ipsum
   logic           [Last-1:First] valid_q;
   lgs_csum_info_t [Last-1:First] csum_q;
   lgs_image_t     [  Last:First] image_q;
+  lgs_image_t                    image_ip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (Last - First)'({valid_q, valid_i});
+      valid_q <= ($bits(valid_q))'({valid_q, valid_i});
+    end
+  end
+
+  // The sums of the ipv4 leaf arrive with the image in its last register
+  // stage, so they are written on the way into the next one. That register
+  // lets the image leave this leaf from flops.
+  always_comb begin
+    image_ip = image_q[Last-1];
+    for (int unsigned level = 0; level < CsumLevels; level++) begin
+      image_ip = put_word(image_ip, patch_i[level].en, patch_i[level].pos, patch_i[level].value);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    csum_q  <= ($bits(csum_q))'({csum_q, csum_i});
-    image_q <= ($bits(image_q))'({image_q, image_i});
-  end
-
-  // ipv4 header checksums of both levels
-  lgs_csum_patch_t [CsumLevels-1:0] patch;
-
-  for (genvar level = 0; level < CsumLevels; level++) begin : g_ip
-    logic       [CsumPosW-1:0] skip;
-    lgs_image_t                header;
-    logic                      sum_valid;
-    logic       [        15:0] sum;
-    logic       [CsumPosW-1:0] pos_q;
-
-    assign skip = CsumPosW'(csum_i[level].ip_off) + CsumPosW'(Ipv4CsumOff);
-
-    always_comb begin
-      for (int unsigned k = 0; k < ImageBytes; k++) begin
-        header[k] = ip_mask_i[level][k] ? image_i[k] : 8'h00;
+    csum_q <= ($bits(csum_q))'({csum_q, csum_i});
+    for (int unsigned s = First; s <= Last; s++) begin
+      if (s == First) begin
+        image_q[s] <= image_i;
+      end else if (s == Last) begin
+        image_q[s] <= image_ip;
+      end else begin
+        image_q[s] <= image_q[s-1];
       end
-    end
-
-    lgs_csum_region #(
-        .WINDOW_WORDS(CsumWindowWords)
-    ) u_header (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (valid_i && csum_i[level].ip_kind == IpV4),
-        .image_i  (header),
-        .start_i  (csum_i[level].ip_off),
-        .skip_en_i(skip < CsumPosW'(ImageBytes)),
-        .skip_i   (skip[7:0]),
-        .valid_o  (sum_valid),
-        .sum_o    (sum)
-    );
-
-    always_ff @(posedge clk_i) begin
-      pos_q <= CsumPosW'(csum_q[Last-1][level].ip_off) + CsumPosW'(Ipv4CsumOff);
-    end
-
-    assign patch[level].en    = sum_valid;
-    assign patch[level].pos   = pos_q;
-    assign patch[level].value = ~sum;
-  end
-
-  // the inner result wins where the two headers overlap
-  always_comb begin
-    image_o = image_q[Last];
-    for (int unsigned level = 0; level < CsumLevels; level++) begin
-      image_o = put_word(image_o, patch[level].en, patch[level].pos, patch[level].value);
     end
   end
 
   assign valid_o = valid_q[Last-1];
   assign csum_o  = csum_q[Last-1];
+  assign image_o = image_q[Last];
 
-  `LGS_ASSERT_INIT(StepLength_A, Last - First + 1 == CsumRegionLatency)
-  `LGS_ASSERT(SumInTime_A, patch[0].en || patch[1].en |-> $past(valid_o), clk_i, !rst_ni)
+  `LGS_ASSERT_INIT(StepLength_A, Last - First == CsumRegionLatency)
+  `LGS_ASSERT(SumInTime_A, patch_i[0].en || patch_i[1].en |-> valid_q[Last-1], clk_i, !rst_ni)
 
 endmodule

@@ -9,9 +9,8 @@ module lgs_deparse_l4
     input  logic                                  valid_i,
     input  lgs_csum_level_t                       level_i,
     input  logic            [ImageBytes-1:0][7:0] image_i,
-    output logic                                  en_o,
-    output logic            [  CsumPosW-1:0]      pos_o,
-    output logic            [          15:0]      csum_o
+    output lgs_region_req_t                       region_o,
+    output lgs_l4_part_t                          part_o
 );
 
   localparam int unsigned Ipv4AddrOff = 12;
@@ -67,11 +66,15 @@ module lgs_deparse_l4
     l4_sum_start_q <= level_i.l4_sum;
   end
 
-  // region and address sums over the image as it now stands
+  // the region sum has a leaf of its own, which reads the same image
+  assign region_o.valid   = valid_q;
+  assign region_o.start   = l4_off_q;
+  assign region_o.skip_en = field_pos_q < CsumPosW'(ImageBytes);
+  assign region_o.skip    = field_pos_q[7:0];
+
+  // address sum over the image as it now stands
   logic [ImageBytes-1:0][7:0] addr_image;
-  logic                       region_valid;
   logic                       addr_valid;
-  logic [          15:0]      region_sum;
   logic [          15:0]      addr_sum;
 
   always_comb begin
@@ -79,18 +82,6 @@ module lgs_deparse_l4
       addr_image[k] = addr_mask_q[k] ? image_i[k] : 8'h00;
     end
   end
-
-  lgs_csum_region u_region (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .valid_i  (valid_q),
-      .image_i  (image_i),
-      .start_i  (l4_off_q),
-      .skip_en_i(field_pos_q < CsumPosW'(ImageBytes)),
-      .skip_i   (field_pos_q[7:0]),
-      .valid_o  (region_valid),
-      .sum_o    (region_sum)
-  );
 
   lgs_csum_region #(
       .WINDOW_WORDS(CsumWindowWords)
@@ -139,49 +130,14 @@ module lgs_deparse_l4
     end
   end
 
-  // rfc 1624 equation 3 with the udp rules
-  logic         [15:0] partial;
-  logic         [15:0] carry;
-  logic         [15:0] total;
-  logic         [15:0] csum_d;
-  logic                en_d;
-  lgs_l4_kind_e        kind_end;
+  // the step that takes the result combines it with the region sum
+  assign part_o.valid     = addr_valid;
+  assign part_o.pair      = pair_q[Depth-1];
+  assign part_o.addr_sum  = addr_sum;
+  assign part_o.kind      = kind_q[Depth-1];
+  assign part_o.keep_zero = keep_zero_q[Depth-1];
+  assign part_o.pos       = pos_q[Depth-1];
 
-  assign kind_end = kind_q[Depth-1];
-
-  always_comb begin
-    partial = pair_q[Depth-1] ^ region_sum ^ addr_sum;
-    carry = (pair_q[Depth-1] & region_sum) | (pair_q[Depth-1] & addr_sum) | (region_sum & addr_sum);
-    total = ones_add(partial, {carry[14:0], carry[15]});
-    csum_d = ~total;
-    en_d = (kind_end != L4None) && !keep_zero_q[Depth-1];
-    if (kind_end == L4Udp && csum_d == '0) begin
-      csum_d = 16'hFFFF;
-    end
-  end
-
-  logic                en_q;
-  logic [CsumPosW-1:0] pos_end_q;
-  logic [        15:0] csum_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      en_q <= 1'b0;
-    end else begin
-      en_q <= en_d && region_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pos_end_q <= pos_q[Depth-1];
-    csum_q    <= csum_d;
-  end
-
-  assign en_o   = en_q;
-  assign pos_o  = pos_end_q;
-  assign csum_o = csum_q;
-
-  `LGS_ASSERT(SumsTogether_A, region_valid == addr_valid, clk_i, !rst_ni)
   `LGS_ASSERT_INIT(PairInTime_A, Depth >= 3)
 
 endmodule

@@ -17,7 +17,7 @@ package lgs_deparse_pkg;
   // checksum steps on the image pipeline (ipv4 headers, inner l4, outer l4),
   // each starting on the image that the previous one writes in its last stage
   localparam int unsigned CsumIpStage = 1;
-  localparam int unsigned CsumInnerStage = CsumIpStage + CsumRegionLatency;
+  localparam int unsigned CsumInnerStage = CsumIpStage + CsumRegionLatency + 1;
   localparam int unsigned CsumOuterStage = CsumInnerStage + CsumRegionLatency + 1;
   localparam int unsigned CsumDoneStage = CsumOuterStage + CsumRegionLatency + 1;
   localparam int unsigned CsumPosW = 9;
@@ -39,6 +39,24 @@ package lgs_deparse_pkg;
     logic [CsumPosW-1:0] pos;
     logic [15:0]         value;
   } lgs_csum_patch_t;
+
+  // the l4 region sum asked of its own leaf
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] start;
+    logic       skip_en;
+    logic [7:0] skip;
+  } lgs_region_req_t;
+
+  // what an l4 checksum update needs besides the region sum
+  typedef struct packed {
+    logic                valid;
+    logic [15:0]         pair;
+    logic [15:0]         addr_sum;
+    lgs_l4_kind_e        kind;
+    logic                keep_zero;
+    logic [CsumPosW-1:0] pos;
+  } lgs_l4_part_t;
 
   typedef struct packed {
     logic [CfgDataW-12-1:0] reserved;
@@ -86,6 +104,25 @@ package lgs_deparse_pkg;
       end
     end
     return out;
+  endfunction
+
+  // rfc 1624 equation 3 with the udp rules
+  function automatic lgs_csum_patch_t l4_patch(logic region_valid, logic [15:0] region_sum,
+                                               lgs_l4_part_t part);
+    lgs_csum_patch_t patch;
+    logic [15:0] partial;
+    logic [15:0] carry;
+    logic [15:0] total;
+    partial = part.pair ^ region_sum ^ part.addr_sum;
+    carry = (part.pair & region_sum) | (part.pair & part.addr_sum) | (region_sum & part.addr_sum);
+    total = ones_add(partial, {carry[14:0], carry[15]});
+    patch.value = ~total;
+    patch.en = region_valid && part.valid && (part.kind != L4None) && !part.keep_zero;
+    patch.pos = part.pos;
+    if (part.kind == L4Udp && patch.value == '0) begin
+      patch.value = 16'hFFFF;
+    end
+    return patch;
   endfunction
 
   // payload halves a lane holds

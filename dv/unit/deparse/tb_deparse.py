@@ -1002,7 +1002,7 @@ async def latency(dut):
         await ClockCycles(dut.clk_i, 10)
     dut._log.info("slot to row write %s, row read to first beat %s, slot to first beat %s",
                   sorted(set(to_row)), sorted(set(row_to_beat)), sorted(set(bench.latencies)))
-    assert max(to_row) <= 11, f"slot to row write {max(to_row)} cycles"
+    assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
     assert max(row_to_beat) <= 6, f"row read to first beat {max(row_to_beat)} cycles"
 
 

@@ -1,0 +1,67 @@
+`include "lgs_assert.svh"
+
+module lgs_deparse_ipv4
+  import lgs_pkg::*;
+  import lgs_deparse_pkg::*;
+(
+    input logic                                            clk_i,
+    input logic                                            rst_ni,
+    input logic                                            valid_i,
+    input lgs_csum_info_t                                  csum_i,
+    input logic           [CsumLevels-1:0][ImageBytes-1:0] ip_mask_i,
+    input lgs_image_t                                      image_i,
+
+    output lgs_csum_patch_t [CsumLevels-1:0] patch_o
+);
+
+  localparam int unsigned Ipv4CsumOff = 10;
+
+  // header offsets up to the end of the sums
+  lgs_csum_info_t [CsumRegionLatency-1:1] csum_q;
+
+  always_ff @(posedge clk_i) begin
+    csum_q <= ($bits(csum_q))'({csum_q, csum_i});
+  end
+
+  // ipv4 header checksums of both levels
+  for (genvar level = 0; level < CsumLevels; level++) begin : g_ip
+    logic       [CsumPosW-1:0] skip;
+    lgs_image_t                header;
+    logic                      sum_valid;
+    logic       [        15:0] sum;
+    logic       [CsumPosW-1:0] pos_q;
+
+    assign skip = CsumPosW'(csum_i[level].ip_off) + CsumPosW'(Ipv4CsumOff);
+
+    always_comb begin
+      for (int unsigned k = 0; k < ImageBytes; k++) begin
+        header[k] = ip_mask_i[level][k] ? image_i[k] : 8'h00;
+      end
+    end
+
+    lgs_csum_region #(
+        .WINDOW_WORDS(CsumWindowWords)
+    ) u_header (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .valid_i  (valid_i && csum_i[level].ip_kind == IpV4),
+        .image_i  (header),
+        .start_i  (csum_i[level].ip_off),
+        .skip_en_i(skip < CsumPosW'(ImageBytes)),
+        .skip_i   (skip[7:0]),
+        .valid_o  (sum_valid),
+        .sum_o    (sum)
+    );
+
+    always_ff @(posedge clk_i) begin
+      pos_q <= CsumPosW'(csum_q[CsumRegionLatency-1][level].ip_off) + CsumPosW'(Ipv4CsumOff);
+    end
+
+    assign patch_o[level].en    = sum_valid;
+    assign patch_o[level].pos   = pos_q;
+    assign patch_o[level].value = ~sum;
+  end
+
+  `LGS_ASSERT_INIT(LatencyCovered_A, CsumRegionLatency >= 2)
+
+endmodule
