@@ -100,3 +100,74 @@ class FrameMaker:
         eth = Ether(src=self._mac(), dst=self._mac())
         frame = raw(eth / self.ipv4(proto, **fields) / Raw(self.rng.randbytes(max(0, length - header))))
         return pad(frame)
+
+
+class BadHeaderMaker(FrameMaker):
+    """Frames whose header stacks break a parse rule, with the Ethernet addresses given.
+
+    Checksums are those scapy computes for the bytes as built, so a frame that keeps its
+    headers on egress can be checked with scapy.
+    """
+
+    def _eth(self, macs, **fields):
+        src, dst = macs
+        return Ether(src=src, dst=dst, **fields)
+
+    def ihl_low(self, macs, vlan=False):
+        """IPv4 with an IHL of 0 to 4."""
+        pkt = self._eth(macs)
+        if vlan:
+            pkt = pkt / Dot1Q(vlan=self.rng.randrange(1, 4095))
+        ip = IP(src=self._ip4(), dst=self._ip4(), ihl=self.rng.randrange(5), proto=6)
+        return pad(raw(pkt / ip / self.l4("tcp") / self._payload(0, 32)))
+
+    def length_mismatch(self, macs):
+        """IPv4 whose total length runs past the end of the frame."""
+        body = self.l4("udp") / self._payload(0, 64)
+        frame = pad(raw(self._eth(macs) / IP(src=self._ip4(), dst=self._ip4()) / body))
+        claimed = len(frame) - 14 + self.rng.randrange(1, 200)
+        ip = IP(src=self._ip4(), dst=self._ip4(), len=claimed, proto=17)
+        return pad(raw(self._eth(macs) / ip / body), len(frame))
+
+    def vlan_deep(self, macs, tags=3):
+        pkt = self._eth(macs)
+        for _ in range(tags):
+            pkt = pkt / Dot1Q(vlan=self.rng.randrange(1, 4095))
+        return pad(raw(pkt / self.ipv4("tcp") / self._payload(0, 32)))
+
+    def mpls_deep(self, macs, labels=5):
+        pkt = self._eth(macs)
+        for i in range(labels):
+            pkt = pkt / MPLS(label=self.rng.randrange(16, 2**20), s=int(i == labels - 1), ttl=64)
+        return pad(raw(pkt / self.ipv4("udp") / self._payload(0, 32)))
+
+    def not_ipv4(self, macs):
+        """The IPv4 ethertype in front of an IPv6 header."""
+        ip = IPv6(src=self._ip6(), dst=self._ip6())
+        return pad(raw(self._eth(macs, type=0x0800) / ip / self.l4("udp") / self._payload(0, 32)))
+
+    def tcp_cut(self, macs, option_words=3):
+        """IPv4 with options and a TCP header that the 60-byte frame cuts short."""
+        options = [b"\x01" * (4 * option_words)]
+        header = 20 + 4 * option_words
+        segment = raw(self.l4("tcp"))[:MIN_FRAME - 14 - header]
+        ip = IP(src=self._ip4(), dst=self._ip4(), ttl=self.rng.randrange(2, 255), proto=6,
+                options=options, len=header + len(segment))
+        return raw(self._eth(macs) / ip / Raw(segment))
+
+    def vxlan_inner_ihl_low(self, macs):
+        """A VXLAN frame whose inner IPv4 has an IHL below 5, under a checksummed outer UDP."""
+        inner = (Ether(src=self._mac(), dst=self._mac())
+                 / IP(src=self._ip4(), dst=self._ip4(), ihl=self.rng.randrange(5), proto=6)
+                 / self.l4("tcp") / self._payload(0, 32))
+        outer = IP(src=self._ip4(), dst=self._ip4(), ttl=self.rng.randrange(2, 255))
+        udp = UDP(sport=self.rng.randrange(49152, 65536), dport=4789)
+        return pad(raw(self._eth(macs) / outer / udp / VXLAN(vni=self.rng.randrange(2**24)) / inner))
+
+    def flow_frame(self, macs, kind=None):
+        """A good frame of one of KINDS with the given Ethernet addresses."""
+        frame = bytearray(self.make(kind or self.rng.choice(KINDS)))
+        src, dst = macs
+        frame[0:6] = bytes.fromhex(dst.replace(":", ""))
+        frame[6:12] = bytes.fromhex(src.replace(":", ""))
+        return bytes(frame)
