@@ -1,5 +1,6 @@
 import random
 import struct
+import time
 
 import cocotb
 import env  # noqa: F401, before the model imports
@@ -206,6 +207,7 @@ async def check_flow_state(e, tally):
 
 async def policy_case(dut, seed, policies):
     """Every bad kind on every port, mixed with good frames of the same flows."""
+    cpu = time.process_time()
     e = await bring_up(dut, seed, policies)
     rng = random.Random(seed)
     maker = BadHeaderMaker(seed)
@@ -232,8 +234,9 @@ async def policy_case(dut, seed, policies):
     errors += await check_flow_state(e, tally)
     e.scoreboard.assert_clean()
     outcome = {POLICY_NAMES[p]: sum(1 for s in PG.STATES if policies[s] == p) for p in POLICY_NAMES}
-    dut._log.info("policies by state %s: %d good frames, PERR %s, parse drops %s", outcome, tally.good,
-                  tally.perr[1:], tally.parse_drops)
+    dut._log.info("policies by state %s: %d good frames, PERR %s, parse drops %s, %d cycles in %.0f CPU "
+                  "seconds", outcome, tally.good, tally.perr[1:], tally.parse_drops, e.harness.cycle,
+                  time.process_time() - cpu)
     assert not errors, "\n".join(errors[:40])
 
 
