@@ -1,24 +1,58 @@
 from collections import deque
+from dataclasses import dataclass
 
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
+from lgsmodel.model import LOAD_AFTER, LOAD_BEFORE, LOAD_INSIDE
+from lgsmodel.parser import parse
 
 from . import dissect, regs
-from .monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_SCRUB
+from .monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_DROP, SLOT_SCRUB
 from .tm import tx_user_fields
 
 USER_FIELDS = ("egress_port", "queue", "drop", "mirror", "mirror_session", "ingress_port",
                "ts_ingress", "perr")
 
+# commit load and scrub read timing of the stage: the load keeps a stage busy for 258 cycles
+# from the cycle after its pulse, and a scrub slot reads the action copies 7 cycles after it
+# enters a stage, each stage taking 16 cycles
+LOAD_CYCLES = 258
+ACTION_READ = 7
+STAGE_CYCLES = 16
+# cycles of doubt on either side of a scrub read, wider by two per stage, so that a stage
+# or a hand-over one or two cycles longer than these figures is still placed correctly
+READ_DOUBT = 3
+
+
+@dataclass
+class Item:
+    """One slot of the pipeline order, waiting to run through the model."""
+    slot: object
+    pkt_id: int = None
+    unknown: bool = False
+
 
 class Scoreboard:
     """Checks the block against the model in the pipeline order seen at the parser output.
 
-    Ingress beats go to the model's port checks as they are accepted. Each packet slot at
-    the parser output runs the oldest waiting frame of its port through the model, and each
-    control slot runs the model's pending control operation. Egress frames are compared
-    with the model lane by lane, in order.
+    Ingress beats go to the model's port checks as they are accepted. Slots at the parser
+    output are queued in pipeline order and run through the model from the front of the
+    queue: a packet slot runs a waiting frame of its port, a control slot the model's pending
+    control operation, a scrub slot the model's scrub reads. Egress frames are compared with
+    the model lane by lane, in order, as soon as the model has run their slots.
+
+    With `tag` set (a function of the frame bytes that is unique among the waiting frames of
+    a port and survives the block, such as a serial number in the Ethernet padding), a port
+    may drop frames for buffer space. A packet slot then waits until its egress frame, found
+    by lane and ingress time stamp, names its frame by the tag, and the frames of the port
+    ahead of it were dropped at the port. A drop token runs the oldest waiting frame that the
+    model also parses into a drop token, because tokens leave no trace at the egress.
+
+    A scrub slot during a commit waits until the first packet of the new epoch or the commit's
+    response bounds the load, and each stage's read of the action copies is then placed
+    before, inside or after the load. A read that the bounds cannot place counts as a
+    possible event.
     """
 
     def __init__(self, harness, model, sources, sinks, monitor, scapy_check=True):
@@ -28,16 +62,42 @@ class Scoreboard:
         self.sources = sources
         self.scapy_check = scapy_check
         self.allow_buffer_drops = False
+        self.tag = None
         self.errors = []
         self.expected = [deque() for _ in range(4)]
+        self.arrived = [deque() for _ in range(4)]
+        self.pending = deque()
+        self.unresolved = {}
+        self.tags = [{} for _ in range(4)]
+        self.load = None
         self.eop_cycle = {}
         self.latency = []
         self.received = [0] * 4
         self.processed = 0
+        self.slots_seen = 0
         self.scapy_skipped = 0
         self.last_stamp = [None] * 4
         self.check_ecc = True
         model.deferred = True
+        model.timed_loads = True
+        commit = model.commit
+
+        def timed_commit():
+            epoch = commit()
+            self._load_started(epoch)
+            return epoch
+
+        model.commit = timed_commit
+        execute = model.execute
+
+        def execute_noting_commits(descriptors):
+            expects = execute(descriptors)
+            for expect in expects:
+                if expect.response.opcode == enc.OP_COMMIT and expect.response.status == enc.ST_OK:
+                    expect.check = self._noting_answer(expect.check)
+            return expects
+
+        model.execute = execute_noting_commits
         for source in sources:
             source.on_beat = self._beat
         for sink in sinks:
@@ -53,30 +113,65 @@ class Scoreboard:
     def _beat(self, port, beat, cycle):
         for pkt_id in self.model.ingress_beats(port, [beat]):
             self.eop_cycle[pkt_id] = cycle
+            if self.tag is not None:
+                tag = self.tag(self.model.packets[pkt_id].frame)
+                if tag in self.tags[port]:
+                    self.error(f"port {port} packet {pkt_id}: tag {tag.hex()} repeats a waiting frame's")
+                self.tags[port][tag] = pkt_id
 
     # parser output
 
     def _slot(self, slot):
-        if slot.kind in FRAME_SLOTS:
-            self._packet_slot(slot)
-        elif slot.kind == SLOT_CTRL:
-            self._ctrl_slot(slot)
-        elif slot.kind == SLOT_SCRUB:
-            self.model.scrub_slot(slot.index)
-        else:
+        self.slots_seen += 1
+        if slot.kind not in FRAME_SLOTS + (SLOT_CTRL, SLOT_SCRUB):
             self.error(f"slot of unknown kind {slot.kind}")
+            return
+        item = Item(slot)
+        if slot.kind in FRAME_SLOTS:
+            self._watch_load(slot)
+            if self.tag is not None and slot.kind != SLOT_DROP:
+                self.unresolved[(slot.port, slot.ts_ingress)] = item
+        self.pending.append(item)
+        self._advance()
 
-    def _packet_slot(self, slot):
+    def _ready(self, item):
+        slot = item.slot
+        if slot.kind == SLOT_SCRUB:
+            return self._load_bounded() or not self.model.load_pending()
+        if slot.kind in FRAME_SLOTS and self.tag is not None and slot.kind != SLOT_DROP:
+            return item.pkt_id is not None or item.unknown
+        return True
+
+    def _advance(self, flush=False):
+        while self.pending and (flush or self._ready(self.pending[0])):
+            item = self.pending.popleft()
+            slot = item.slot
+            if slot.kind in FRAME_SLOTS:
+                self._packet_slot(item)
+            elif slot.kind == SLOT_CTRL:
+                self._ctrl_slot(slot)
+            else:
+                self.model.scrub_slot(slot.index, self._load_places(slot))
+
+    def _packet_slot(self, item):
+        slot = item.slot
         waiting = self.model.waiting[slot.port]
-        if self.allow_buffer_drops:
+        if self.tag is not None:
+            pkt_id = self._identify(item)
+            if pkt_id is None:
+                return
+            while waiting[0] != pkt_id:
+                self._drop_at_port(slot.port, waiting[0])
+        elif self.allow_buffer_drops:
             while waiting and len(self.model.packets[waiting[0]].frame) != slot.frame_len:
-                self.model.packets.pop(waiting.popleft())
-                self.model.buffer_drop(slot.port)
+                self._drop_at_port(slot.port, waiting[0])
         if not waiting:
             self.error(f"packet slot of port {slot.port} (length {slot.frame_len}) with no good frame")
             return
         pkt = self.model.process(port=slot.port, epoch=slot.epoch, ts_ingress=slot.ts_ingress,
                                  ts_pipe=slot.ts_pipe)
+        if self.tag is not None:
+            self.tags[slot.port].pop(self.tag(pkt.frame), None)
         self.processed += 1
         if len(pkt.frame) != slot.frame_len:
             self.error(f"port {slot.port} packet {pkt.id}: slot length {slot.frame_len}, "
@@ -84,6 +179,36 @@ class Scoreboard:
         if pkt.meta.kind != slot.kind:
             self.error(f"port {slot.port} packet {pkt.id}: slot kind {slot.kind}, model {pkt.meta.kind}")
         self.expected[slot.port].append(pkt)
+        self._match(slot.port)
+
+    def _identify(self, item):
+        """The waiting frame that a slot carried, by the tag of its egress frame.
+
+        A drop token, or a slot whose egress frame never came or named no waiting frame, takes
+        the oldest waiting frame that the model parses into a slot of the same kind.
+        """
+        slot = item.slot
+        waiting = self.model.waiting[slot.port]
+        if item.pkt_id is not None:
+            if item.pkt_id in waiting:
+                return item.pkt_id
+            self.error(f"port {slot.port}: egress frame names packet {item.pkt_id}, which is not waiting "
+                       "(sent twice or behind a later frame of its port)")
+        config = self.model.config.parser(slot.epoch & 1)
+        for pkt_id in waiting:
+            frame = self.model.packets[pkt_id].frame
+            if parse(config, frame, slot.port).kind == slot.kind:
+                return pkt_id
+        self.error(f"port {slot.port}: slot of kind {slot.kind} matches no waiting frame")
+        return None
+
+    def _drop_at_port(self, port, pkt_id):
+        """A waiting frame that the port dropped for buffer space."""
+        self.model.waiting[port].remove(pkt_id)
+        pkt = self.model.packets.pop(pkt_id)
+        if self.tag is not None:
+            self.tags[port].pop(self.tag(pkt.frame), None)
+        self.model.buffer_drop(port)
 
     def _ctrl_slot(self, slot):
         pending = self.model.pending_ctrl
@@ -96,17 +221,102 @@ class Scoreboard:
                        f"expected stage {stage} op {op_code} index {index}")
         self.model.control_slot(slot.ts_pipe)
 
+    # commit loads against scrub slots
+
+    def _load_started(self, epoch):
+        """The model executed a commit, so its load starts no earlier than now."""
+        self.load = {"new_bit": epoch & 1, "issued": self.harness.cycle, "answered": None,
+                     "last_old": None, "first_new": None}
+
+    def _noting_answer(self, check):
+        """The commit's response is read after its switch, which follows the load."""
+        def noting(actual):
+            if self.load is not None and self.load["answered"] is None:
+                self.load["answered"] = self.harness.cycle
+                self._advance()
+            return check(actual)
+        return noting
+
+    def _watch_load(self, slot):
+        load = self.load
+        if load is None or load["first_new"] is not None:
+            return
+        if slot.epoch & 1 == load["new_bit"]:
+            load["first_new"] = slot.ts_ingress
+            self._advance()
+        elif load["last_old"] is None or slot.ts_ingress > load["last_old"]:
+            load["last_old"] = slot.ts_ingress
+
+    def _load_bounded(self):
+        load = self.load
+        return load is None or load["first_new"] is not None or load["answered"] is not None
+
+    def _load_places(self, slot):
+        """Where each stage's read of the action copies falls against the open commit load.
+
+        In block cycles, the load pulse comes no earlier than the commit's execution and the
+        last admission of the old epoch (a frame admitted in the cycle of the pulse keeps the
+        old epoch), and its 258 busy cycles end before the first admission of the new epoch
+        and before the commit's response is read.
+        """
+        load = self.load
+        if load is None or not self.model.load_pending():
+            return None
+        offset = slot.cycle - slot.ts_pipe
+        lows = [load["issued"] - offset - 2]
+        if load["last_old"] is not None:
+            lows.append(load["last_old"])
+        earliest = max(lows)
+        ends = []
+        if load["first_new"] is not None:
+            ends.append(load["first_new"])
+        if load["answered"] is not None:
+            ends.append(load["answered"] - offset)
+        latest = min(ends) - LOAD_CYCLES if ends else None
+        places = []
+        for stage in range(self.model.num_stages):
+            read = slot.ts_pipe + 1 + STAGE_CYCLES * stage + ACTION_READ
+            first, last = read - READ_DOUBT, read + READ_DOUBT + 2 * stage
+            where = set()
+            if latest is None or first <= latest:
+                where.add(LOAD_BEFORE)
+            if last >= earliest + 1 and (latest is None or first <= latest + LOAD_CYCLES):
+                where.add(LOAD_INSIDE)
+            if last >= earliest + LOAD_CYCLES + 1:
+                where.add(LOAD_AFTER)
+            places.append(where)
+        return places
+
     # egress
 
     def _frame(self, frame):
         lane = frame.lane
+        if self.tag is not None:
+            item = self.unresolved.pop((lane, frame.user["ts_ingress"]), None)
+            if item is None:
+                self.error(f"lane {lane}: frame with ts_ingress {frame.user['ts_ingress']} that left "
+                           "the parser as no waiting packet slot")
+                return
+            item.pkt_id = self.tags[lane].get(self.tag(frame.data))
+            if item.pkt_id is None:
+                item.unknown = True
+                self.error(f"lane {lane}: frame with tag {self.tag(frame.data).hex()}, which no waiting "
+                           "frame of its port carries")
+        self.arrived[lane].append(frame)
+        self._advance()
+        self._match(lane)
+
+    def _match(self, lane):
         queue = self.expected[lane]
-        while queue and not queue[0].egress.sent:
-            queue.popleft()
-        if not queue:
-            self.error(f"lane {lane}: frame of {len(frame.data)} bytes that the model does not send")
-            return
-        pkt = queue.popleft()
+        arrived = self.arrived[lane]
+        while arrived:
+            while queue and not queue[0].egress.sent:
+                queue.popleft()
+            if not queue:
+                return
+            self._compare(lane, queue.popleft(), arrived.popleft())
+
+    def _compare(self, lane, pkt, frame):
         self.received[lane] += 1
         self._check_order(lane, frame.user["ts_ingress"], pkt.id)
         want = pkt.egress
@@ -145,6 +355,8 @@ class Scoreboard:
         """Wait for every source to finish and every expected frame to come out.
 
         Gives up after `quiet` cycles without a slot or an egress frame, or after `limit`.
+        Slots still queued then run through the model, and egress frames still unmatched are
+        reported.
         """
         for source in self.sources:
             await source.wait_idle()
@@ -153,16 +365,22 @@ class Scoreboard:
         while True:
             await FallingEdge(self.harness.dut.clk)
             waiting, unsent = self.outstanding()
-            if waiting == 0 and unsent == 0:
+            if waiting == 0 and unsent == 0 and not self.pending:
                 break
-            now = (self.processed, sum(self.received))
+            now = (self.slots_seen, sum(len(q) for q in self.arrived) + sum(self.received))
             if now != progress:
                 progress, last_change = now, self.harness.cycle
             if self.harness.cycle - last_change > quiet or self.harness.cycle - start > limit:
+                self._advance(flush=True)
+                waiting, unsent = self.outstanding()
                 if not self.allow_buffer_drops or unsent:
                     self.error(f"drain: {waiting} frames never reached the parser output, "
                                f"{unsent} expected egress frames missing")
                 break
+        for lane, arrived in enumerate(self.arrived):
+            if arrived:
+                self.error(f"lane {lane}: {len(arrived)} frames that the model does not send")
+                arrived.clear()
         for queue in self.expected:
             while queue and not queue[0].egress.sent:
                 queue.popleft()
@@ -176,8 +394,7 @@ class Scoreboard:
                 self.error(f"port {port}: {len(waiting)} frames never reached the parser output, "
                            f"RX_DROP[{port}][7] has {missing} more than the frames matched so far")
             while waiting:
-                self.model.packets.pop(waiting.popleft())
-                self.model.buffer_drop(port)
+                self._drop_at_port(port, waiting[0])
 
     async def check_counters(self, lgs):
         """Drop and error counters of the block against the model."""
@@ -196,8 +413,8 @@ class Scoreboard:
             self.error(f"PERR[0] = {perr[0]}")
         if self.check_ecc:
             counts = (await lgs.read(regs.ECC_SBE), await lgs.read(regs.ECC_DBE))
-            if counts != (self.model.ecc.sbe, self.model.ecc.dbe):
-                self.error(f"ECC_SBE, ECC_DBE = {counts}, model {(self.model.ecc.sbe, self.model.ecc.dbe)}")
+            if not self.model.ecc.admits(*counts):
+                self.error(f"ECC_SBE, ECC_DBE = {counts}, model {self.model.ecc.range()}")
         return rx, perr, tx
 
     def check_accounting(self):
@@ -243,8 +460,13 @@ class Scoreboard:
             source.flush()
         self.model.reset()
         self.model.deferred = True
-        for queue in self.expected:
+        for queue in self.expected + self.arrived:
             queue.clear()
+        self.pending.clear()
+        self.unresolved.clear()
+        for tags in self.tags:
+            tags.clear()
+        self.load = None
         self.eop_cycle.clear()
         self.received = [0] * 4
         self.last_stamp = [None] * 4

@@ -194,9 +194,16 @@ async def check_counts(e, stimulus, sbe, dbe):
 
 
 async def check_model_counts(e, stimulus):
-    """ECC_SBE and ECC_DBE against the events of the model since the last clear."""
-    want = (e.model.ecc.sbe, e.model.ecc.dbe)
-    e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", want, await ecc_counts(e))
+    """ECC_SBE and ECC_DBE against the events of the model since the last clear.
+
+    A scrub read that may fall on either side of a commit load's edge is a possible event,
+    so the model gives a range, which is one value when no such read met a damaged word.
+    """
+    seen = await ecc_counts(e)
+    ranges = e.model.ecc.range()
+    want = tuple(low if low == high else (low, high) for low, high in ranges)
+    got = tuple(want[n] if low <= value <= high else value for n, (value, (low, high)) in enumerate(zip(seen, ranges)))
+    e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", want, got)
 
 
 def model_word(location):
@@ -1456,6 +1463,8 @@ async def action_copies_during_commit(dut):
     await e.harness.cycles(SETTLE)
     e.checks.expect("epoch after the commit", 2, epoch)
     dut._log.info("%d scrub slots while the commit ran, %d frames", during, traffic.sent)
+    dut._log.info("model ECC events around the load: %s", e.model.ecc.range())
+    await check_model_counts(e, "scrub slots at interval 2 before, during and after a commit load")
 
     # the loaded bank holds every shadow word corrected
     loaded_wrong, propagated, damaged = [], 0, 0
@@ -1488,6 +1497,7 @@ async def action_copies_during_commit(dut):
     after = await ecc_counts(e)
     e.checks.expect("events of the further pass: ECC_SBE, ECC_DBE increase", (damaged, 0),
                     (after[0] - before[0], after[1] - before[1]))
+    await check_model_counts(e, "commit load and a further pass")
     e.checks.expect("irq_o with single-bit errors only", 0, await irq_level(e))
     await send_and_drain(e, frames)
     await e.finish()

@@ -6,6 +6,8 @@ import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
+from lgsmodel.parser import parse
+from scapy.layers.inet import IP
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
@@ -26,9 +28,14 @@ INSERT_PATH = 5
 LINE_RATE_CYCLES = 4
 SHORT_KINDS = ("ipv4_tcp", "ipv4_udp", "vlan_ipv4", "qinq_ipv4", "mpls_ipv4", "ipv6_udp")
 PARSE_BUDGET = 32
+STEPS_PER_CYCLE = 8
 LOOP_STATE = 40
 LOOP_ETHERTYPE = 0x88B6
 RX_DROP_BUF_FULL = 7
+
+# every frame of a port carries its serial number in the last two bytes, which lie in the
+# Ethernet padding behind the IP packet, so no checksum covers them and the block passes them
+TAG_BYTES = 2
 
 
 async def bring_up(dut, seed, watchdog, programs):
@@ -43,13 +50,30 @@ async def bring_up(dut, seed, watchdog, programs):
 
 
 def short_frames(maker, count, length=64):
-    """Frames of exactly `length` bytes whose header stacks take at most 8 parse steps."""
+    """Frames of exactly `length` bytes whose header stacks take at most 8 parse steps.
+
+    Each ends in at least TAG_BYTES bytes of padding.
+    """
     out = []
     while len(out) < count:
         frame = maker.make(maker.rng.choice(SHORT_KINDS), payload=b"")
-        if len(frame) <= length:
+        if len(frame) <= length - TAG_BYTES:
             out.append(frame + maker.rng.randbytes(length - len(frame)))
     return out
+
+
+def frame_tag(frame):
+    return bytes(frame[-TAG_BYTES:])
+
+
+def tagged(frame, serial):
+    return frame[:-TAG_BYTES] + serial.to_bytes(TAG_BYTES, "big")
+
+
+def use_tags(e):
+    """Frames are told apart by their tags, so the ports may drop frames for buffer space."""
+    e.scoreboard.tag = frame_tag
+    e.scoreboard.allow_buffer_drops = True
 
 
 @cocotb.test()
@@ -93,6 +117,18 @@ def budget_frame(rng):
                  / Raw(rng.randbytes(50)))
 
 
+def eight_step_frame(rng, length=64):
+    """Ethernet, two VLAN tags, four MPLS labels and IPv4 without a transport header: 8 steps."""
+    labels = b"".join(((rng.randrange(16, 2**20) << 12) | (bottom << 8) | 64).to_bytes(4, "big")
+                      for bottom in (0, 0, 0, 1))
+    ip = bytes(IP(src="10.1.%d.%d" % (rng.randrange(256), rng.randrange(1, 255)), dst="10.2.0.1",
+                  proto=47, ttl=rng.randrange(2, 255)))
+    tags = b"".join(rng.randrange(1, 4095).to_bytes(2, "big") + ethertype.to_bytes(2, "big")
+                    for ethertype in (0x8100, 0x8847))
+    head = bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=0x88A8)) + tags + labels + ip
+    return head + bytes(length - len(head))
+
+
 def budget_graph(fw, stages):
     """The basic graph behind two entries that loop one byte per step on a private ethertype."""
     eth = dict(run_len=14, run_dst=graph.IMAGE["eth"][0], marks=[graph.hid("eth")], shift=14)
@@ -107,19 +143,24 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
     """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
 
     Bad frames are malformed at the MAC level, or with `budget` well-formed frames that
-    exhaust the parse budget. The scoreboard is checked by the caller after the figures
-    are recorded.
+    exhaust the parse budget. With `budget` every frame is tagged, so the scoreboard stays
+    exact when ports drop frames for buffer space. The scoreboard is checked by the caller
+    after the figures are recorded.
     """
     rng = random.Random(seed)
     maker = FrameMaker(seed)
     templates = short_frames(maker, 64)
     good = 0
     bad = 0
+    if budget:
+        use_tags(e)
     for port in range(4):
         for i in range(frames_per_port):
             frame = rng.choice(templates)
+            if budget:
+                frame = tagged(frame, i)
             if budget and rng.random() < bad_fraction:
-                beats = mac.good(budget_frame(rng))
+                beats = mac.good(tagged(budget_frame(rng), i))
                 slots = 1
                 bad += 1
             elif not budget and rng.random() < bad_fraction:
@@ -136,6 +177,9 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
             e.sources[port].send(beats, gap=LINE_RATE_CYCLES * slots - len(beats))
     e.harness.extend(40 * frames_per_port * 4 + 100000)
     await e.scoreboard.drain()
+    if budget:
+        await e.scoreboard.settle_buffer_drops(e.lgs)
+        e.scoreboard.check_accounting()
     rx, perr, tx = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     sops = sorted(c for s in e.sources for c in s.sop_cycles)
@@ -154,6 +198,8 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
     return {
         "good_frames": good,
         "bad_items": bad,
+        "egress_per_lane": [len(sink.frames) for sink in e.sinks],
+        "buffer_drops_per_port": [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)],
         "egress_frames": len(frames),
         "ingress_window_cycles": ingress_window,
         "egress_window_cycles": egress_window,
@@ -195,20 +241,37 @@ async def line_rate_budget(dut):
     assert await e.lgs.commit() == 1
     await e.lgs.wait_commit_done()
     result = await line_rate(e, 2500, 0.1, 25, budget=True)
-    offered = result["offered_good_per_cycle"]
-    result["good_throughput_ratio"] = round(result["egress_frames"] / result["egress_window_cycles"] / offered, 4)
+    good, bad, out = result["good_frames"], result["bad_items"], result["egress_frames"]
+    offered_window, out_window = result["ingress_window_cycles"], result["egress_window_cycles"]
 
-    # a budget frame takes the parse time of four eight-step frames
-    bound = 1 - (PARSE_BUDGET // 8 - 1) * result["bad_items"] / (result["good_frames"] + result["bad_items"])
-    result["loss_bound_ratio"] = round(bound, 4)
+    # the good frames would leave in the offered window; a budget frame costs the parse time
+    # of four eight-step frames, one of which is its own slot in that window, so the good
+    # frames may take 3 cycles more per bad frame, counted at the rate they reached, which
+    # also charges good frames that never came out
+    allowed = (PARSE_BUDGET // STEPS_PER_CYCLE - 1) * bad
+    result["loss_allowed_cycles"] = allowed
+    result["loss_cycles"] = round(out_window * good / out - offered_window, 1) if out else None
+    result["good_throughput_ratio"] = round(out * offered_window / (out_window * good), 4)
+    result["loss_bound_ratio"] = round(offered_window / (offered_window + allowed), 4)
     dut._log.info("line rate with budget-exhausting frames: %s", result)
     record_result(f"line_rate_budget_{e.params['NUM_STAGES']}_stages", result)
-    assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
-    assert result["buffer_drops"] == 0, f"{result['buffer_drops']} frames dropped for buffer space"
-    assert result["egress_frames"] == result["good_frames"], "good frames lost"
-    assert result["budget_errors"] == result["bad_items"], "not every bad frame exhausted the budget"
-    e.scoreboard.assert_clean()
-    assert result["good_throughput_ratio"] >= bound, "good throughput lost beyond the bad frames' parse time"
+
+    failures = list(e.scoreboard.errors[:10])
+    if any(result["lane_order_errors"]):
+        failures.append(f"frames out of port order: {result['lane_order_errors']}")
+    if result["buffer_drops"]:
+        failures.append(f"{result['buffer_drops']} frames dropped for buffer space "
+                        f"(per port {result['buffer_drops_per_port']})")
+    if out != good:
+        failures.append(f"{good - out} of {good} good frames lost")
+    if result["budget_errors"] + result["buffer_drops"] < bad:
+        failures.append(f"{result['budget_errors']} budget errors and {result['buffer_drops']} buffer drops "
+                        f"for {bad} bad frames")
+    if out * (offered_window + allowed) < out_window * good:
+        failures.append(f"good frames took {result['loss_cycles']} cycles beyond the offered window, "
+                        f"the bad frames' parse time allows {allowed} (throughput {result['good_throughput_ratio']} "
+                        f"of offered, bound {result['loss_bound_ratio']})")
+    assert not failures, "\n".join(failures)
 
 
 @cocotb.test()
@@ -225,6 +288,119 @@ async def line_rate_malformed(dut):
     assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
     ratio = result["egress_frames"] / result["egress_window_cycles"] / result["offered_good_per_cycle"]
     assert ratio >= 0.99, f"good throughput {ratio:.4f} of offered"
+
+
+def latency_figures(values):
+    values = sorted(values)
+    return {"frames": len(values), "min": values[0], "max": values[-1],
+            "mean": round(sum(values) / len(values), 1), "over_limit": sum(1 for v in values if v > LATENCY_LIMIT)}
+
+
+@cocotb.test()
+async def latency_budget_neighbour(dut):
+    """Eight-step frames at line rate on ports 0 to 2 while port 3 sends budget-exhausting frames
+    back to back: each eight-step frame leaves within 200 cycles of its accepted EOP.
+
+    A frame waits for the older frames of its own port, so only ports 0 to 2 are measured.
+    """
+    e = Env(dut, 400000, seed=27)
+    await e.start()
+    await setups.load(e.lgs, budget_graph, 0)
+    for program in (setups.lookup_program, setups.busy_program):
+        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 1
+    await e.lgs.wait_commit_done()
+    use_tags(e)
+    rng = random.Random(27)
+    config = e.model.config.parser(1)
+    count = 600
+    for i in range(count):
+        for port in range(3):
+            frame = tagged(eight_step_frame(rng), i)
+            result = parse(config, frame, port)
+            assert (result.steps, result.perr) == (8, P.PERR_NONE), f"frame takes {result.steps} steps"
+            e.sources[port].send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
+        e.sources[3].send(mac.good(tagged(budget_frame(rng), i)), gap=LINE_RATE_CYCLES - 2)
+    e.harness.extend(100000)
+    await e.scoreboard.drain()
+    await e.scoreboard.settle_buffer_drops(e.lgs)
+    e.scoreboard.check_accounting()
+    rx, perr, _ = await e.scoreboard.check_counters(e.lgs)
+    e.scoreboard.check_sinks()
+    lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT,
+              "egress_per_lane": [len(sink.frames) for sink in e.sinks],
+              "buffer_drops_per_port": [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)],
+              "budget_errors": perr[P.PERR_BUDGET],
+              "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values}}
+    dut._log.info("eight-step latency beside a budget port: %s", result)
+    record_result(f"latency_budget_neighbour_{e.params['NUM_STAGES']}_stages", result)
+    failures = list(e.scoreboard.errors[:10])
+    for lane in range(3):
+        if len(lanes[lane]) != count:
+            failures.append(f"lane {lane}: {len(lanes[lane])} of {count} eight-step frames measured")
+        elif result["lanes"][lane]["over_limit"]:
+            failures.append(f"lane {lane}: {result['lanes'][lane]['over_limit']} frames over {LATENCY_LIMIT} "
+                            f"cycles, at most {result['lanes'][lane]['max']}")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def latency_commit(dut):
+    """A commit under line-rate traffic on four ports: no frame is lost, and the parser's pause
+    takes at most the parse time of the longest frame in flight at the commit.
+
+    The pause runs from the last admission of the old epoch to the first of the new one, both
+    read from the ingress time stamps at the parser output. A frame's parse time runs from its
+    admission to its slot at the parser output, and the pause may add the cycle in which the
+    parser copies its new configuration and the cycle in which admission resumes.
+    """
+    e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program])
+    use_tags(e)
+    rng = random.Random(28)
+    templates = short_frames(FrameMaker(28), 64)
+    count = 800
+    for i in range(count):
+        for port in range(4):
+            e.sources[port].send(mac.good(tagged(rng.choice(templates), i)), gap=LINE_RATE_CYCLES - 2)
+    await e.harness.cycles(count)
+    commit_cycle = e.harness.cycle
+    assert await e.lgs.commit() == 2
+    answered = e.harness.cycle - commit_cycle
+    e.harness.extend(100000)
+    await e.scoreboard.drain()
+    await e.lgs.wait_commit_done()
+    await e.scoreboard.settle_buffer_drops(e.lgs)
+    e.scoreboard.check_accounting()
+    rx, _, tx = await e.scoreboard.check_counters(e.lgs)
+    e.scoreboard.check_sinks()
+
+    packets = [slot for slot in e.monitor.slots if slot.kind == P.SLOT_PKT and slot.cycle > commit_cycle - 400]
+    old = [slot for slot in packets if slot.epoch == 1]
+    new = [slot for slot in packets if slot.epoch == 0]
+    last_old = max(slot.ts_ingress for slot in old)
+    first_new = min(slot.ts_ingress for slot in new)
+    in_flight = [slot for slot in old if slot.ts_pipe >= last_old]
+    longest = max(slot.ts_pipe + 1 - slot.ts_ingress for slot in in_flight)
+    pause = first_new - last_old
+    handover = 2
+    latencies = [v for _, _, v in e.scoreboard.latency]
+    result = {"stages": e.params["NUM_STAGES"], "frames": 4 * count, "egress_frames": sum(e.scoreboard.received),
+              "rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()),
+              "commit_answered_cycles": answered, "pause_cycles": pause,
+              "longest_in_flight_parse_cycles": longest, "frames_in_flight": len(in_flight),
+              "drain_cycles": max(slot.ts_pipe for slot in old) + 1 - last_old,
+              "latency": latency_figures(latencies)}
+    dut._log.info("commit under traffic: %s", result)
+    record_result(f"latency_commit_{e.params['NUM_STAGES']}_stages", result)
+    failures = list(e.scoreboard.errors[:10])
+    if result["egress_frames"] != 4 * count or result["rx_drops"] or result["tx_drops"]:
+        failures.append(f"{result['egress_frames']} of {4 * count} frames out, {result['rx_drops']} dropped at "
+                        f"the ports, {result['tx_drops']} at the egress")
+    if pause > longest + handover:
+        failures.append(f"admission paused {pause} cycles at the commit, the longest frame in flight "
+                        f"took {longest} cycles to parse")
+    assert not failures, "\n".join(failures)
 
 
 class FlowPool:

@@ -23,6 +23,12 @@ def test_line_rate_bad_frames(testcase):
 
 
 @LONG
+@pytest.mark.parametrize("testcase", ["latency_budget_neighbour", "latency_commit"])
+def test_latency_cases(testcase):
+    run_top("tb_targets", "top_s8", testcase=testcase)
+
+
+@LONG
 def test_cuckoo_inserts():
     run_top("tb_targets", "top_s8", testcase="cuckoo_inserts")
 

@@ -14,6 +14,8 @@ SOURCE_ORDER = (EXACT, ACTION, SALU0, SALU1, COUNTER, METER)
 
 SBE = "sbe"
 DBE = "dbe"
+# a single-bit error that a read whose timing is open may have corrected
+SBE_MAYBE = "sbe?"
 
 
 def exact_index(way, slot):
@@ -30,6 +32,7 @@ class Event:
     unit: str
     index: int
     dbe: bool
+    maybe: bool = False
 
 
 class EccCounts:
@@ -43,13 +46,20 @@ class EccCounts:
     def __init__(self):
         self.sbe = 0
         self.dbe = 0
+        self.sbe_maybe = 0
+        self.dbe_maybe = 0
         self.dbe_loc = 0
         self.events = []
 
     def record(self, events):
         for event in events:
             self.events.append(event)
-            if event.dbe:
+            if event.maybe:
+                if event.dbe:
+                    self.dbe_maybe += 1
+                else:
+                    self.sbe_maybe += 1
+            elif event.dbe:
                 self.dbe = min(self.dbe + 1, M32)
                 self.dbe_loc = (1 << 31 | (event.stage & 0xF) << 24 | UNIT_CODE[event.unit] << 16
                                 | (event.index & 0xFFFF))
@@ -58,9 +68,20 @@ class EccCounts:
 
     def clear_sbe(self):
         self.sbe = 0
+        self.sbe_maybe = 0
 
     def clear_dbe(self):
         self.dbe = 0
+        self.dbe_maybe = 0
+
+    def range(self):
+        """(ECC_SBE low, high), (ECC_DBE low, high): the high ends add the events that may have happened."""
+        return ((self.sbe, min(self.sbe + self.sbe_maybe, M32)),
+                (self.dbe, min(self.dbe + self.dbe_maybe, M32)))
+
+    def admits(self, sbe, dbe):
+        (sbe_low, sbe_high), (dbe_low, dbe_high) = self.range()
+        return sbe_low <= sbe <= sbe_high and dbe_low <= dbe <= dbe_high
 
 
 class Faults:
@@ -76,15 +97,21 @@ class Faults:
     def repair(self, unit, index):
         self.kind.pop((unit, index), None)
 
-    def read(self, stage, unit, index, correct=False):
-        """A read of one word: report its error, and with correct a single-bit one is rewritten."""
+    def read(self, stage, unit, index, correct=False, maybe=False):
+        """A read of one word: report its error, and with correct a single-bit one is rewritten.
+
+        With maybe the read may not have happened, so its event is only possible and a
+        single-bit error it would correct becomes one that may be left.
+        """
         kind = self.kind.get((unit, index))
         if kind is None:
             return None
-        self.events.append(Event(stage, unit, index, kind == DBE))
-        if correct and kind == SBE:
+        self.events.append(Event(stage, unit, index, kind == DBE, maybe or kind == SBE_MAYBE))
+        if correct and kind == SBE and maybe:
+            self.kind[(unit, index)] = SBE_MAYBE
+        elif correct and kind in (SBE, SBE_MAYBE) and not maybe:
             del self.kind[(unit, index)]
-        return kind
+        return SBE if kind == SBE_MAYBE else kind
 
     def take_events(self):
         events, self.events = self.events, []

@@ -16,6 +16,11 @@ from .ingress import NUM_RX_DROP, RX_BUF_FULL
 from .stage import Stage, StageConfig
 
 EPOCH_MASK = 0xFFFF
+
+# where a scrub read falls against a commit load
+LOAD_BEFORE = "before"
+LOAD_INSIDE = "inside"
+LOAD_AFTER = "after"
 NUM_PORTS = 4
 
 CTRL_OPS = {
@@ -165,6 +170,9 @@ class Model:
 
     def __init__(self, num_stages=8, exact_depth=1024, tcam_entries=128, salu_depth=4096):
         self.num_stages = num_stages
+        # with timed loads a commit leaves its bank load open until finish_load, so that
+        # scrub slots around the load can be placed before, inside or after it
+        self.timed_loads = False
         self.exact_depth = exact_depth
         self.tcam_entries = tcam_entries
         self.salu_depth = salu_depth
@@ -190,6 +198,7 @@ class Model:
         self.trace = False
         self.now = 0
         self.ecc = EccCounts()
+        self.loading = [None] * self.num_stages
         self.fw = Firmware(self.call)
 
     # controller backend
@@ -202,22 +211,36 @@ class Model:
         self.config.write(target, stage if per_stage else 0, index, entry)
 
     def commit(self):
+        self.finish_load()
         self.epoch = (self.epoch + 1) & EPOCH_MASK
         self._replaced = self.config.load(self.epoch & 1)
         self.packets_since_commit = 0
+        self.loading = [1 + (self.epoch & 1)] * self.num_stages
+        if not self.timed_loads:
+            self.finish_load()
+        return self.epoch
 
-        # the load corrects a single-bit error of a shadow word and keeps an
-        # uncorrectable one uncorrectable in the bank
-        bank = 1 + (self.epoch & 1)
-        for st in self.stages:
-            kinds = st.faults.kind
+    def finish_load(self, stages=None):
+        """The action words of a commit reach the bank copy of each stage in stages (all if None).
+
+        The load corrects a single-bit error of a shadow word and keeps an uncorrectable one
+        uncorrectable in the bank.
+        """
+        for number in range(self.num_stages) if stages is None else stages:
+            bank = self.loading[number]
+            if bank is None:
+                continue
+            self.loading[number] = None
+            kinds = self.stages[number].faults.kind
             for word in range(S.ACTION_WORDS):
                 kind = kinds.get((ecc.ACTION, ecc.action_index(0, word)))
                 if kind == ecc.DBE:
                     kinds[(ecc.ACTION, ecc.action_index(bank, word))] = kind
                 else:
                     kinds.pop((ecc.ACTION, ecc.action_index(bank, word)), None)
-        return self.epoch
+
+    def load_pending(self):
+        return any(bank is not None for bank in self.loading)
 
     def exact_insert(self, stage, key, action, data):
         status, self._insert_allowed, self._insert_moves = self.stages[stage].exact.insert(key, action, data)
@@ -267,6 +290,7 @@ class Model:
     def _undo_commit(self, before, replaced):
         self.config.restore((before + 1) & 1, replaced)
         self.epoch = before
+        self.loading = [None] * self.num_stages
 
     def call(self, descriptors):
         """Run the descriptors of one firmware call and return a Call."""
@@ -307,6 +331,8 @@ class Model:
             raise ValueError("packet %d is not the oldest waiting packet of port %d" % (pkt_id, pkt.port))
         queue.popleft()
         pkt.epoch = (self.epoch if epoch is None else epoch) & 1
+        if pkt.epoch == self.epoch & 1:
+            self.finish_load()
         if ts_ingress is not None:
             pkt.ts_ingress = ts_ingress
         if ts_pipe is not None:
@@ -348,10 +374,26 @@ class Model:
         expect.response.data = data if status == enc.ST_OK else 0
         return expect
 
-    def scrub_slot(self, index):
-        """A scrub slot at its place in the pipeline order."""
+    def scrub_slot(self, index, load=None):
+        """A scrub slot at its place in the pipeline order.
+
+        load gives, for each stage, where its read of the action copies falls against the
+        open commit load: LOAD_BEFORE, LOAD_INSIDE, LOAD_AFTER, or a set of two of them when
+        the timing leaves it open. Without it the load is taken as finished. While a load
+        runs, neither the shadow nor the bank being loaded is read.
+        """
         for st in self.stages:
-            st.scrub(index)
+            bank = self.loading[st.number]
+            where = LOAD_AFTER if load is None or bank is None else load[st.number]
+            where = {where} if isinstance(where, str) else set(where)
+            if LOAD_AFTER in where:
+                self.finish_load([st.number])
+            if where == {LOAD_INSIDE}:
+                st.scrub(index, skip=(0, bank))
+            elif LOAD_INSIDE in where:
+                st.scrub(index, maybe=(0, bank))
+            else:
+                st.scrub(index)
             self.ecc.record(st.faults.take_events())
 
     def run(self, order):

@@ -441,14 +441,19 @@ class Stage:
         if kind == ecc.DBE and unit in self.dbe:
             self.dbe[unit].add(index)
 
-    def scrub(self, index):
-        """One scrub slot: every ECC-protected RAM read at the index modulo its depth."""
+    def scrub(self, index, skip=(), maybe=()):
+        """One scrub slot: every ECC-protected RAM read at the index modulo its depth.
+
+        The action copies in skip are not read, and those in maybe may or may not be read,
+        because a commit load is running around the slot.
+        """
         for way in range(4):
             self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, index % self.exact.depth),
                              correct=True)
         for copy in range(3):
-            self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, index % ACTION_WORDS),
-                             correct=True)
+            if copy not in skip:
+                self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, index % ACTION_WORDS),
+                                 correct=True, maybe=copy in maybe)
         for unit, depth in ((ecc.SALU0, self.salu_depth), (ecc.SALU1, self.salu_depth),
                             (ecc.COUNTER, COUNTERS), (ecc.METER, METERS)):
             self.faults.read(self.number, unit, index % depth, correct=True)
