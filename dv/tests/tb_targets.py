@@ -296,14 +296,13 @@ def latency_figures(values):
             "mean": round(sum(values) / len(values), 1), "over_limit": sum(1 for v in values if v > LATENCY_LIMIT)}
 
 
-@cocotb.test()
-async def latency_budget_neighbour(dut):
-    """Eight-step frames at line rate on ports 0 to 2 while port 3 sends budget-exhausting frames
-    back to back: each eight-step frame leaves within 200 cycles of its accepted EOP.
+async def budget_neighbour(dut, budget_gap, seed):
+    """Eight-step frames at line rate on ports 0 to 2 and a budget-exhausting frame every
+    `budget_gap` cycles on port 3; returns the figures and the failures of the 200-cycle limit.
 
     A frame waits for the older frames of its own port, so only ports 0 to 2 are measured.
     """
-    e = Env(dut, 400000, seed=27)
+    e = Env(dut, 400000, seed=seed)
     await e.start()
     await setups.load(e.lgs, budget_graph, 0)
     for program in (setups.lookup_program, setups.busy_program):
@@ -311,7 +310,7 @@ async def latency_budget_neighbour(dut):
     assert await e.lgs.commit() == 1
     await e.lgs.wait_commit_done()
     use_tags(e)
-    rng = random.Random(27)
+    rng = random.Random(seed)
     config = e.model.config.parser(1)
     count = 600
     for i in range(count):
@@ -320,7 +319,8 @@ async def latency_budget_neighbour(dut):
             result = parse(config, frame, port)
             assert (result.steps, result.perr) == (8, P.PERR_NONE), f"frame takes {result.steps} steps"
             e.sources[port].send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
-        e.sources[3].send(mac.good(tagged(budget_frame(rng), i)), gap=LINE_RATE_CYCLES - 2)
+        if i % (budget_gap // LINE_RATE_CYCLES) == 0:
+            e.sources[3].send(mac.good(tagged(budget_frame(rng), i)), gap=budget_gap - 2)
     e.harness.extend(100000)
     await e.scoreboard.drain()
     await e.scoreboard.settle_buffer_drops(e.lgs)
@@ -328,13 +328,11 @@ async def latency_budget_neighbour(dut):
     rx, perr, _ = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
-    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT,
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "budget_gap_cycles": budget_gap,
               "egress_per_lane": [len(sink.frames) for sink in e.sinks],
               "buffer_drops_per_port": [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)],
               "budget_errors": perr[P.PERR_BUDGET],
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values}}
-    dut._log.info("eight-step latency beside a budget port: %s", result)
-    record_result(f"latency_budget_neighbour_{e.params['NUM_STAGES']}_stages", result)
     failures = list(e.scoreboard.errors[:10])
     for lane in range(3):
         if len(lanes[lane]) != count:
@@ -342,6 +340,26 @@ async def latency_budget_neighbour(dut):
         elif result["lanes"][lane]["over_limit"]:
             failures.append(f"lane {lane}: {result['lanes'][lane]['over_limit']} frames over {LATENCY_LIMIT} "
                             f"cycles, at most {result['lanes'][lane]['max']}")
+    return result, failures
+
+
+@cocotb.test()
+async def latency_budget_neighbour(dut):
+    """Port 3 sends budget-exhausting frames back to back beside eight-step frames at line rate
+    on ports 0 to 2: each eight-step frame leaves within 200 cycles of its accepted EOP."""
+    result, failures = await budget_neighbour(dut, LINE_RATE_CYCLES, 27)
+    dut._log.info("eight-step latency beside a budget port: %s", result)
+    record_result(f"latency_budget_neighbour_{result['stages']}_stages", result)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def latency_budget_neighbour_paced(dut):
+    """As latency_budget_neighbour with one budget frame every 32 cycles, so that the steps
+    offered (7 per cycle) stay within the parser's eight per cycle."""
+    result, failures = await budget_neighbour(dut, 8 * LINE_RATE_CYCLES, 29)
+    dut._log.info("eight-step latency beside a paced budget port: %s", result)
+    record_result(f"latency_budget_neighbour_paced_{result['stages']}_stages", result)
     assert not failures, "\n".join(failures)
 
 
