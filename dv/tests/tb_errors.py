@@ -202,7 +202,8 @@ async def check_model_counts(e, stimulus):
     seen = await ecc_counts(e)
     ranges = e.model.ecc.range()
     want = tuple(low if low == high else (low, high) for low, high in ranges)
-    got = tuple(want[n] if low <= value <= high else value for n, (value, (low, high)) in enumerate(zip(seen, ranges)))
+    got = tuple(expected if low <= value <= high else value
+                for value, expected, (low, high) in zip(seen, want, ranges))
     e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", want, got)
 
 

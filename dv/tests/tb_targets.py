@@ -298,7 +298,8 @@ def latency_figures(values):
 
 async def budget_neighbour(dut, budget_gap, seed):
     """Eight-step frames at line rate on ports 0 to 2 and a budget-exhausting frame every
-    `budget_gap` cycles on port 3; returns the figures and the failures of the 200-cycle limit.
+    `budget_gap` cycles on port 3 (none if zero); returns the figures and the failures of the
+    200-cycle limit.
 
     A frame waits for the older frames of its own port, so only ports 0 to 2 are measured.
     """
@@ -319,7 +320,7 @@ async def budget_neighbour(dut, budget_gap, seed):
             result = parse(config, frame, port)
             assert (result.steps, result.perr) == (8, P.PERR_NONE), f"frame takes {result.steps} steps"
             e.sources[port].send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
-        if i % (budget_gap // LINE_RATE_CYCLES) == 0:
+        if budget_gap and i % (budget_gap // LINE_RATE_CYCLES) == 0:
             e.sources[3].send(mac.good(tagged(budget_frame(rng), i)), gap=budget_gap - 2)
     e.harness.extend(100000)
     await e.scoreboard.drain()
@@ -360,6 +361,16 @@ async def latency_budget_neighbour_paced(dut):
     result, failures = await budget_neighbour(dut, 8 * LINE_RATE_CYCLES, 29)
     dut._log.info("eight-step latency beside a paced budget port: %s", result)
     record_result(f"latency_budget_neighbour_paced_{result['stages']}_stages", result)
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def latency_eight_step_three_ports(dut):
+    """The reference of the budget port cases: eight-step frames at line rate on ports 0 to 2
+    alone, each within 200 cycles of its accepted EOP."""
+    result, failures = await budget_neighbour(dut, 0, 31)
+    dut._log.info("eight-step latency on three ports: %s", result)
+    record_result(f"latency_eight_step_three_ports_{result['stages']}_stages", result)
     assert not failures, "\n".join(failures)
 
 
