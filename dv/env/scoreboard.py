@@ -234,6 +234,10 @@ class Scoreboard:
             if self.load is not None and self.load["answered"] is None:
                 self.load["answered"] = self.harness.cycle
                 self._advance()
+
+                # the load is over, so errors planted from now on must find it applied
+                if not any(item.slot.kind == SLOT_SCRUB for item in self.pending):
+                    self.model.finish_load()
             return check(actual)
         return noting
 
