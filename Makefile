@@ -1,35 +1,19 @@
 # Langouste-MAP build targets
 
 PYTHON    ?= python3
-BUILD     ?= build
-VERILATOR ?= verilator
-SLANG     ?= slang
+BUILD     ?= $(or $(LGS_BUILD),build)
 YOSYS     ?= yosys
 
 TOP_FILES = $(shell $(PYTHON) dv/sim.py lgs_top.f)
 INCLUDES  = -Irtl/include
 
-# shipped builds: the ends of every parameter range, and the default
-BUILDS = \
-  "NUM_STAGES=1 EXACT_DEPTH=256 TCAM_ENTRIES=16 SALU_DEPTH=256" \
-  "NUM_STAGES=8 EXACT_DEPTH=1024 TCAM_ENTRIES=128 SALU_DEPTH=4096" \
-  "NUM_STAGES=12 EXACT_DEPTH=4096 TCAM_ENTRIES=256 SALU_DEPTH=16384"
-
-.PHONY: all lint test targets elab mutants formal synth clean
-
-all: lint test elab
+# Verilator lints each unit of the rtl/*.f lists on its own at the parameter sets of the
+# shipped builds that reach it, and lgs_top over port stubs of its units; slang reads the
+# whole top at each shipped build
+LINT_JOBS ?=
 
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  sparams=$$(for p in $$b; do printf -- '-G %s ' $$p; done); \
-	  echo "slang lgs_top $$b"; \
-	  $(SLANG) -q --error-limit 20 $(INCLUDES) --top lgs_top $$sparams $(TOP_FILES); \
-	done
-	@set -e; for b in $(BUILDS); do \
-	  params=$$(for p in $$b; do printf -- '-G%s ' $$p; done); \
-	  echo "verilator -Wall lgs_top $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(INCLUDES) rtl/lint/lgs.vlt $(TOP_FILES) --top-module lgs_top $$params; \
-	done
+	$(PYTHON) rtl/lint/run.py $(if $(LINT_JOBS),--jobs $(LINT_JOBS))
 
 JOBS ?= 4
 PYTEST = $(PYTHON) -m pytest -q -p no:cacheprovider
@@ -39,12 +23,22 @@ TOP_BUILDS = top_s1 top_s2 top_small
 
 # The top-level models build side by side while the unit tests run, and their
 # tests start once all of them are built, so no test process waits on a build.
+# With COVERAGE=1 the builds carry coverage and every run writes its data for
+# make coverage.
+COVERAGE ?= 1
+
 test:
-	@( $(PYTHON) dv/tests/common.py $(TOP_BUILDS); \
+	@rm -rf $(BUILD)/coverage/data
+	@export LGS_BUILD=$(BUILD) LGS_COVERAGE=$(COVERAGE); \
+	( $(PYTHON) dv/tests/common.py $(TOP_BUILDS); \
 	   $(PYTEST) -n $(JOBS) -m "not long" dv/tests ) & top=$$!; \
 	$(PYTEST) -n $(JOBS) -m "not long" --ignore=dv/tests dv; units=$$?; \
 	wait $$top; tops=$$?; \
 	[ $$units -eq 0 ] && [ $$tops -eq 0 ]
+
+# merges the data of the last make test and checks it against the targets
+coverage:
+	$(PYTHON) dv/coverage/check.py --dir $(BUILD)/coverage
 
 # eight-stage top-level runs and the target measurements, outside the
 # per-landing checks because of their simulation time

@@ -31,6 +31,16 @@ SIM_ARGS = [
 # nearly half of the C++.
 MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+# With LGS_COVERAGE=1 every build carries line, branch and cover-statement coverage, and every
+# run writes its own data file for make coverage to merge.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DATA = BUILD / "coverage" / "data"
+COVERAGE_BINDS = ROOT / "dv" / "coverage"
+
+
+def coverage_on():
+    return os.environ.get("LGS_COVERAGE", "0") == "1"
+
 
 class _Verilator(Verilator):
     """cocotb's Verilator runner, with the optimization levels given to make."""
@@ -71,6 +81,8 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
     jobs = int(os.environ.get("LGS_BUILD_JOBS", "4"))
     runner_module.MAX_PARALLEL_BUILD_JOBS = jobs
     build_args = SIM_ARGS + (["--no-public-flat-rw"] if private else [])
+    if coverage_on():
+        build_args = build_args + COVERAGE_ARGS
     sources = [ROOT / "dv" / "sim.vlt"]
     build_dir = BUILD / build_name
     if hierarchical:
@@ -83,6 +95,10 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
     for f in filelists:
         sources += read_filelist(f)
     sources += [Path(s) for s in extra_sources]
+    if coverage_on():
+        # the cover points of the test plan, bound into every unit that the build compiles
+        sources += [COVERAGE_BINDS / f"{Path(s).stem}_cover.sv" for s in sources
+                    if (COVERAGE_BINDS / f"{Path(s).stem}_cover.sv").exists()]
     sources = list(dict.fromkeys(sources))
 
     # a mutant run skips the builds that cannot reach the mutated file
@@ -144,6 +160,11 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                               extra_sources=extra_sources, private=private,
                               hierarchical=hierarchical)
     results = build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"
+    if coverage_on():
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+        cases = "-".join(testcase) if isinstance(testcase, list) else testcase or "all"
+        data = COVERAGE_DATA / f"{build_name}.{test_module}.{cases}.{seed}.dat"
+        plusargs = [*plusargs, f"+verilator+coverage+file+{data}"]
     # the runner exits when a test fails; the results file then says which
     try:
         runner.test(
