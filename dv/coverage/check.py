@@ -172,6 +172,14 @@ def main():
         print(f"  {rule[1]:10} {rule[0]}: {total} ({verdict})")
         missed_points += verdict != "hit"
     print(f"cover points: {len(rules) - missed_points} of {len(rules)} hit")
+
+    # the test plan names every cover point
+    plan = (ROOT / "doc" / "testplan.rst").read_text()
+    unnamed = [rule[0] for rule in rules if rule[0].split(".")[1] not in plan]
+    for target in unnamed:
+        print(f"cover point not in the test plan: {target}")
+    if unnamed:
+        failed.append("test plan")
     if missed_points:
         failed.append("cover points")
 

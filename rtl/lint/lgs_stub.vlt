@@ -1,6 +1,8 @@
 `verilator_config
-// the top is linted over port stubs of its units, which are linted on their
+// lgs_top is linted over port stubs of its units, which are linted on their
 // own, so a stub reads none of its inputs and drives none of its outputs
-lint_off -rule UNUSEDSIGNAL -file "*_stub.sv"
-lint_off -rule UNUSEDPARAM -file "*_stub.sv"
-lint_off -rule UNDRIVEN -file "*_stub.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/lint/stubs/*"
+lint_off -rule UNUSEDPARAM -file "*/lint/stubs/*"
+lint_off -rule UNDRIVEN -file "*/lint/stubs/*"
+// the constants of a unit package are read inside the stubbed units
+lint_off -rule UNUSEDPARAM -file "*_pkg.sv"

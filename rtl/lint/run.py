@@ -3,7 +3,7 @@
 Verilator -Wall runs once per unit and distinct parameter set of the shipped builds that
 reaches it. The top is linted with each unit replaced by a stub of its ports, because a flat
 lint of the whole top takes 15 to 22 GB. Slang reads the whole top flat at each build.
-Usage: run.py [--jobs N] [--tool verilator|slang]...
+Usage: run.py [--jobs N] [--tool verilator|slang]... [--only PATTERN]
 """
 
 import argparse
@@ -95,7 +95,7 @@ def units():
 def write_stub(path, module, stub_dir):
     header = module_header(path, module)
     includes = re.findall(r'^`include\s+"[^"]+"', path.read_text(), re.MULTILINE)
-    stub = stub_dir / f"{module}_stub.sv"
+    stub = stub_dir / f"{module}.sv"
     stub.write_text("\n".join(includes + [header, "endmodule", ""]))
     return stub
 
@@ -149,6 +149,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=0)
     parser.add_argument("--tool", action="append", choices=["verilator", "slang"])
+    parser.add_argument("--only", help="runs whose label matches this pattern")
     args = parser.parse_args()
     tools = args.tool or ["slang", "verilator"]
     jobs = args.jobs or jobs_default()
@@ -180,6 +181,8 @@ def main():
             work.append((label, [*lint, str(LINT / "lgs_stub.vlt"), *map(str, sources),
                                  "--top-module", TOP, *values]))
 
+    if args.only:
+        work = [job for job in work if re.search(args.only, job[0])]
     print(f"{len(work)} lint runs, {jobs} at a time")
     failed = 0
     with ThreadPoolExecutor(jobs) as pool:
