@@ -67,6 +67,38 @@ class Sources:
         lines = self.files[name]
         return lines[number - 1] if 0 < number <= len(lines) else ""
 
+    def in_function(self, name, number):
+        """Whether line number of name lies inside a function body."""
+        self.line(name, number)
+        depth = 0
+        for text in self.files[name][:number]:
+            code = text.split("//")[0]
+            if re.search(r"\bendfunction\b", code):
+                depth -= 1
+            elif re.search(r"\bfunction\b", code):
+                depth += 1
+        return depth > 0 or re.search(r"\bfunction\b", self.line(name, number)) is not None
+
+
+def excludes(rule, key, text, sources):
+    """Whether an exclusion matches a point.
+
+    The first field is a file or * for every file. The second is * for the whole file,
+    <function> for the lines inside function bodies, <return-item> for the case items of a
+    function that return, or a pattern of the source line.
+    """
+    if rule[0] not in ("*", key[0]):
+        return False
+    if rule[1] == "*":
+        return True
+    if rule[1] == "<function>":
+        return sources.in_function(key[0], key[1])
+    if rule[1] == "<return-item>":
+        item = text + sources.line(key[0], key[1] + 1)
+        return key[4] == "case" and sources.in_function(key[0], key[1]) and \
+            re.search(r"\breturn\b", item) is not None
+    return re.search(rule[1], text) is not None
+
 
 def code_points(points, sources, exclusions):
     """RTL line and branch points summed over instances and builds, and those excluded."""
@@ -82,8 +114,7 @@ def code_points(points, sources, exclusions):
     excluded = defaultdict(int)
     for key, count in merged.items():
         text = sources.line(key[0], key[1])
-        rule = next((rule for rule in exclusions if rule[0] == key[0]
-                     and (rule[1] == "*" or re.search(rule[1], text))), None)
+        rule = next((rule for rule in exclusions if excludes(rule, key, text, sources)), None)
         if rule:
             excluded[(rule[0], rule[1])] += 1
         else:
