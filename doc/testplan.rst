@@ -35,10 +35,17 @@ Exclusions
 ----------
 
 Every excluded point is matched by one line of ``dv/coverage/exclusions.txt``,
-which gives the file, a pattern of the source line (or ``*`` for the whole
-file) and the reason. An exclusion that no longer matches any point fails the
-check, so the list cannot go stale. ``make coverage`` prints the number of
-points each exclusion removes.
+which gives the file (or every file), what is excluded and the reason. An
+exclusion that no longer matches any point fails the check, so the list cannot
+go stale, and ``make coverage`` prints the number of points each one removes.
+The excluded points are of two kinds:
+
+* case items of a function whose statement is a return. Verilator 5.052 never
+  counts them, although they run, while case items that assign a variable are
+  counted. The decoded operations are measured by the cover points below.
+* the bodies of constant functions, which run at elaboration only
+  (``lgs_crc32``, ``lgs_secded_enc``, ``lgs_secded_dec`` and ``lgs_pkg``), and
+  ``lgs_image_byte`` in ``lgs_pkg``, which no unit calls.
 
 Cover points
 ------------
