@@ -59,17 +59,19 @@ def parameters(path, module):
 def module_header(path, module):
     """The text from 'module' to the semicolon after its port list."""
     text = path.read_text()
-    start = re.search(rf"^\s*module\s+{module}\b", text, re.MULTILINE).start()
+    # parentheses in line comments are blanked for the count
+    code = re.sub(r"//[^\n]*", lambda match: " " * len(match.group(0)), text)
+    start = re.search(rf"^\s*module\s+{module}\b", code, re.MULTILINE).start()
     depth = 0
     lists = 0
-    for i in range(start, len(text)):
-        if text[i] == "(":
+    for i in range(start, len(code)):
+        if code[i] == "(":
             depth += 1
-        elif text[i] == ")":
+        elif code[i] == ")":
             depth -= 1
             if depth == 0:
                 lists += 1
-        elif text[i] == ";" and depth == 0 and lists:
+        elif code[i] == ";" and depth == 0 and lists:
             return text[start:i + 1]
     raise ValueError(f"no port list for {module} in {path}")
 
