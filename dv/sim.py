@@ -96,9 +96,14 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
         sources += read_filelist(f)
     sources += [Path(s) for s in extra_sources]
     if coverage_on():
-        # the cover points of the test plan, bound into every unit that the build compiles
+        # The cover points of the test plan are bound into every unit that the build compiles,
+        # except inside the separately verilated stage of a hierarchical build, whose points
+        # the stage's own testbench measures.
+        inside = set(read_filelist("lgs_stage.f")) - set(read_filelist("lgs_common.f")) \
+            if hierarchical else set()
         sources += [COVERAGE_BINDS / f"{Path(s).stem}_cover.sv" for s in sources
-                    if (COVERAGE_BINDS / f"{Path(s).stem}_cover.sv").exists()]
+                    if (COVERAGE_BINDS / f"{Path(s).stem}_cover.sv").exists()
+                    and Path(s) not in inside]
     sources = list(dict.fromkeys(sources))
 
     # a mutant run skips the builds that cannot reach the mutated file
