@@ -4,9 +4,9 @@ module lgs_action_alu_cover
   import lgs_pkg::*;
   import lgs_stage_pkg::*;
 (
-    input logic                      clk_i,
-    input logic                      rst_ni,
-    input logic                      valid_i,
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       valid_i,
     input lgs_alu_slot_t [NumOps-1:0] ops_i
 );
 

@@ -4,12 +4,12 @@ module lgs_cntmtr_mtr_cover
   import lgs_pkg::*;
   import lgs_cntmtr_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       packet_i,
-    input logic       aware_i,
-    input logic [1:0] color_in_i,
-    input lgs_color_e color_i
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             packet_i,
+    input logic             aware_i,
+    input logic       [1:0] color_in_i,
+    input lgs_color_e       color_i
 );
 
   logic blind;

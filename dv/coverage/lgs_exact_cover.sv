@@ -4,13 +4,13 @@ module lgs_exact_cover
   import lgs_pkg::*;
   import lgs_exact_pkg::*;
 (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  lookup_i,
-    input logic             [ExactKeyW-1:0]      lookup_key_i,
-    input logic             [  NumWays-1:0]      write_i,
-    input lgs_exact_entry_t [  NumWays-1:0]      entry_i,
-    input logic             [ExactKeyW-1:0]      request_key_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             lookup_i,
+    input logic             [ExactKeyW-1:0] lookup_key_i,
+    input logic             [  NumWays-1:0] write_i,
+    input lgs_exact_entry_t [  NumWays-1:0] entry_i,
+    input logic             [ExactKeyW-1:0] request_key_i
 );
 
   localparam int unsigned Window = 4;
@@ -19,6 +19,8 @@ module lgs_exact_cover
   logic [ExactKeyW-1:0] moved_key;
   logic [ExactKeyW-1:0] moved_key_q;
   logic [          2:0] moved_age_q;
+  logic                 recent;
+  logic                 during;
 
   // a write of an entry other than the requested key is a move
   always_comb begin
@@ -47,9 +49,10 @@ module lgs_exact_cover
   end
 
   // a lookup of the moved key within a few cycles of its move
-  `LGS_COVER(LookupDuringMove_C,
-             lookup_i && ((moved && lookup_key_i == moved_key) ||
-             (moved_age_q < 3'(Window) && lookup_key_i == moved_key_q)), clk_i, !rst_ni)
+  assign recent = moved_age_q < 3'(Window) && lookup_key_i == moved_key_q;
+  assign during = lookup_i && ((moved && lookup_key_i == moved_key) || recent);
+
+  `LGS_COVER(LookupDuringMove_C, during, clk_i, !rst_ni)
 
 endmodule
 

@@ -9,8 +9,7 @@ module lgs_stage_ecc_cover
     input lgs_ecc_evt_t [EccSources-1:0] evt_i
 );
 
-  function automatic logic seen(lgs_ecc_evt_t [EccSources-1:0] evt, lgs_ecc_unit_e unit,
-                                logic dbe);
+  function automatic logic seen(lgs_ecc_evt_t [EccSources-1:0] evt, lgs_ecc_unit_e unit, logic dbe);
     for (int s = 0; s < EccSources; s++) begin
       if (evt[s].valid && evt[s].unit == unit && evt[s].dbe == dbe) return 1'b1;
     end
