@@ -77,10 +77,14 @@ Cover statement                            Case
 =========================================  ==========================================
 
 Parse errors are covered for every error code under every policy, as seen on
-the parser's error event (``lgs_parse_cover``): the codes ``Trunc``,
-``LenMin``, ``LenMatch``, ``Stack``, ``Budget`` and ``Miss``, each with the
-policies ``Drop``, ``Continue`` and ``Cpu``, for 18 points named
-``<code><policy>_C`` (``TruncDrop_C``).
+the parser's error event (``lgs_parse_cover``). The codes are ``Trunc``,
+``LenMin``, ``LenMatch``, ``Stack``, ``Budget`` and ``Miss``, and the policies
+``Drop``, ``Continue`` and ``Cpu``, which gives 18 points:
+``TruncDrop_C``, ``TruncContinue_C``, ``TruncCpu_C``, ``LenMinDrop_C``,
+``LenMinContinue_C``, ``LenMinCpu_C``, ``LenMatchDrop_C``,
+``LenMatchContinue_C``, ``LenMatchCpu_C``, ``StackDrop_C``,
+``StackContinue_C``, ``StackCpu_C``, ``BudgetDrop_C``, ``BudgetContinue_C``,
+``BudgetCpu_C``, ``MissDrop_C``, ``MissContinue_C``, ``MissCpu_C``.
 
 The action unit (``lgs_action_alu_cover``) covers each operation of a
 packet's action in any slot: ``AluSet_C``, ``AluAdd_C``, ``AluSub_C``,
@@ -90,7 +94,8 @@ packet's action in any slot: ``AluSet_C``, ``AluAdd_C``, ``AluSub_C``,
 ``AluHash1_C``).
 
 The stateful unit (``lgs_salu_cover``) covers each of the four updates chosen
-by the two comparisons for a packet (``Update0_C`` to ``Update3_C``).
+by the two comparisons for a packet (``Update0_C``, ``Update1_C``,
+``Update2_C`` and ``Update3_C``).
 
 The meters (``lgs_cntmtr_mtr_cover``) cover each result colour of a packet in
 colour-blind and colour-aware mode (``BlindGreen_C``, ``BlindYellow_C``,
@@ -109,9 +114,10 @@ The command unit (``lgs_ctrl_cmd_cover``) covers a response to each opcode
 ``StatusLocked_C``, ``StatusBadArray_C``).
 
 The ECC events of a stage (``lgs_stage_ecc_cover``) are covered for each kind,
-corrected or double-bit, and each source table: ``Sbe<table>_C`` and
-``Dbe<table>_C`` for the tables ``Exact``, ``Action``, ``Salu0``, ``Salu1``,
-``Counter`` and ``Meter``.
+corrected (``Sbe``) or double-bit (``Dbe``), and each source table:
+``SbeExact_C``, ``DbeExact_C``, ``SbeAction_C``, ``DbeAction_C``,
+``SbeSalu0_C``, ``DbeSalu0_C``, ``SbeSalu1_C``, ``DbeSalu1_C``,
+``SbeCounter_C``, ``DbeCounter_C``, ``SbeMeter_C``, ``DbeMeter_C``.
 
 Running
 -------
