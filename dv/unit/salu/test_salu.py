@@ -9,6 +9,8 @@ SOURCES = [
     RTL / "lgs_salu_pkg.sv",
     RTL / "lgs_salu_alu.sv",
     RTL / "lgs_salu.sv",
+    sim.ROOT / "dv" / "formal" / "lgs_salu_sva.sv",
+    sim.ROOT / "dv" / "formal" / "lgs_salu_bind.sv",
 ]
 
 
