@@ -24,14 +24,14 @@ module lgs_salu_prop
     input logic         [SaluWordW-1:0] ctl_wdata_i
 );
 
-  logic                 commit_busy;
-  logic                 out_valid;
-  logic [SaluHalfW-1:0] out_value;
-  logic                 ctl_rvalid;
-  logic [SaluWordW-1:0] ctl_rdata;
-  lgs_status_e          ctl_status;
-  lgs_ecc_evt_t         ecc_evt;
-  logic                 init_done;
+  logic                         commit_busy;
+  logic                         out_valid;
+  logic         [SaluHalfW-1:0] out_value;
+  logic                         ctl_rvalid;
+  logic         [SaluWordW-1:0] ctl_rdata;
+  lgs_status_e                  ctl_status;
+  lgs_ecc_evt_t                 ecc_evt;
+  logic                         init_done;
 
   lgs_salu #(
       .ARRAY(0),

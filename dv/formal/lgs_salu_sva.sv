@@ -8,41 +8,41 @@ module lgs_salu_sva
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                req_valid_i,
-    input logic           [   IndexW-1:0]      req_index_i,
-    input logic           [          1:0][SaluHalfW-1:0] req_opnd_i,
-    input lgs_salu_prog_t                      req_prog_i,
+    input logic                                       req_valid_i,
+    input logic           [IndexW-1:0]                req_index_i,
+    input logic           [       1:0][SaluHalfW-1:0] req_opnd_i,
+    input lgs_salu_prog_t                             req_prog_i,
 
     input logic                         ctl_valid_i,
     input lgs_ctrl_op_e                 ctl_op_i,
     input logic         [   IndexW-1:0] ctl_index_i,
     input logic         [SaluWordW-1:0] ctl_wdata_i,
 
-    input logic                 out_valid_i,
-    input logic [SaluHalfW-1:0] out_value_i,
-    input logic                 ctl_rvalid_i,
-    input logic [SaluWordW-1:0] ctl_rdata_i,
-    input lgs_status_e          ctl_status_i,
-    input lgs_ecc_evt_t         ecc_evt_i
+    input logic                         out_valid_i,
+    input logic         [SaluHalfW-1:0] out_value_i,
+    input logic                         ctl_rvalid_i,
+    input logic         [SaluWordW-1:0] ctl_rdata_i,
+    input lgs_status_e                  ctl_status_i,
+    input lgs_ecc_evt_t                 ecc_evt_i
 );
 
   // the index of the first access after reset is tracked, so its sequential
   // value starts from the zero word of the sweep
-  logic                       tracking_q;
-  logic [         IndexW-1:0] tracked_q;
-  logic                       lost_q;
-  lgs_salu_word_t             shadow_q;
-  logic [SaluLatency-1:0]     exp_pkt_q;
-  logic [SaluLatency-1:0]     exp_ctl_q;
-  logic [SaluLatency-1:0][SaluHalfW-1:0] exp_out_q;
-  lgs_salu_word_t [SaluLatency-1:0] exp_word_q;
+  logic                                            tracking_q;
+  logic           [     IndexW-1:0]                tracked_q;
+  logic                                            lost_q;
+  lgs_salu_word_t                                  shadow_q;
+  logic           [SaluLatency-1:0]                exp_pkt_q;
+  logic           [SaluLatency-1:0]                exp_ctl_q;
+  logic           [SaluLatency-1:0][SaluHalfW-1:0] exp_out_q;
+  lgs_salu_word_t [SaluLatency-1:0]                exp_word_q;
 
-  logic                       access;
-  logic [         IndexW-1:0] access_index;
-  logic                       hit;
-  lgs_salu_word_t             model_new;
-  logic [      SaluHalfW-1:0] model_out;
-  lgs_salu_word_t             shadow_d;
+  logic                                            access;
+  logic           [     IndexW-1:0]                access_index;
+  logic                                            hit;
+  lgs_salu_word_t                                  model_new;
+  logic           [  SaluHalfW-1:0]                model_out;
+  lgs_salu_word_t                                  shadow_d;
 
   assign access       = req_valid_i || ctl_valid_i;
   assign access_index = req_valid_i ? req_index_i : ctl_index_i;
@@ -71,8 +71,7 @@ module lgs_salu_sva
   // because the damaged value is not known here
   logic lost;
 
-  assign lost = ecc_evt_i.valid && ecc_evt_i.dbe && tracking_q &&
-                ecc_evt_i.index == 16'(tracked_q);
+  assign lost = ecc_evt_i.valid && ecc_evt_i.dbe && tracking_q && ecc_evt_i.index == 16'(tracked_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
