@@ -9,7 +9,11 @@ def test_parse():
     sim.run(
         toplevel="lgs_parse_tb",
         filelists=["lgs_parse.f"],
-        extra_sources=[HERE / "lgs_parse_tb.sv"],
+        extra_sources=[
+            HERE / "lgs_parse_tb.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_arbiter_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
+        ],
         test_module="tb_parse",
         test_dir=HERE,
         build_name="parse",
