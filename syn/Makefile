@@ -17,7 +17,11 @@ UNITS = lgs_port_in lgs_ctrl lgs_deparse lgs_parse_ctx lgs_parse_engine lgs_pars
   lgs_parse lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam \
   lgs_action_slot lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage lgs_top
 
-.PHONY: all synth timing report clean
+# leaves laid out by make pnr, those the parser, stage and deparser work leaves alone first
+LEAVES ?= lgs_xbar_crc lgs_port_in lgs_salu lgs_tcam lgs_cntmtr lgs_xbar_slice
+LAYOUT_WORK ?= $(abspath ../build/pnr)
+
+.PHONY: all synth timing report pnr layout clean
 
 all:
 	@set -e; for unit in $(UNITS); do $(MAKE) --no-print-directory synth UNIT=$$unit; done
@@ -32,6 +36,7 @@ synth:
 timing:
 	/usr/bin/time -f "%e %M" -o $(REPORTS)/timing_usage.txt \
 	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_bc MODEL_CORNER=BC
 	@cat $(REPORTS)/timing_summary.txt
 
 report:
@@ -45,6 +50,30 @@ report:
 	    echo "$$unit not run"; \
 	  fi; \
 	done
+
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/config.mk \
+  WORK_HOME=$(LAYOUT_WORK) UNIT=$(UNIT) LAYOUT=1 NUM_CORES=$(NUM_CORES)
+NETLIST = $(LAYOUT_WORK)/results/asap7/$(1)/base/6_final.v
+
+# laid-out leaves that the two-stage top-level build holds at the same size
+GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice,$(LEAVES))
+
+# Every leaf is laid out and every check run before the result is given, so
+# that one failure does not hide the others.
+pnr:
+	@for leaf in $(LEAVES); do $(MAKE) --no-print-directory layout UNIT=$$leaf || true; done
+	@status=0; \
+	python3 layout_report.py $(LAYOUT_WORK) $(LEAVES) || status=1; \
+	python3 ../dv/gl/reset_check.py $(foreach leaf,$(LEAVES),$(call NETLIST,$(leaf))) || status=1; \
+	python3 ../dv/gl/top_check.py $(foreach leaf,$(GL_TOP_LEAVES),$(call NETLIST,$(leaf))) || status=1; \
+	exit $$status
+
+layout:
+	@mkdir -p $(LAYOUT_WORK)/logs
+	/usr/bin/time -f "%e %M" -o $(LAYOUT_WORK)/logs/$(UNIT)_usage.txt \
+	  $(LAYOUT_FLOW) > $(LAYOUT_WORK)/logs/$(UNIT).log 2>&1
+	$(LAYOUT_FLOW) run RUN_SCRIPT=$(CURDIR)/layout_sta.tcl RUN_LOG_NAME_STEM=6_corners \
+	  >> $(LAYOUT_WORK)/logs/$(UNIT).log 2>&1
 
 clean:
 	rm -rf $(WORK)/logs/asap7/$(UNIT) $(WORK)/objects/asap7/$(UNIT) \

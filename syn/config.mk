@@ -29,6 +29,16 @@ PARAMS_lgs_salu = DEPTH 4096
 PARAMS_lgs_exact = DEPTH 1024
 PARAMS_lgs_tcam = ENTRIES 128
 PARAMS_lgs_action = SALU_DEPTH 4096
+
+# Layout takes leaves alone. The arrays whose size is a parameter are laid out
+# at the bottom of their range, which keeps their structure.
+LAYOUT ?= 0
+LAYOUT_PARAMS_lgs_salu = DEPTH 256
+LAYOUT_PARAMS_lgs_tcam = ENTRIES 16
+LAYOUT_PARAMS_lgs_exact = DEPTH 256
+ifeq ($(LAYOUT),1)
+PARAMS ?= $(LAYOUT_PARAMS_$(UNIT))
+endif
 PARAMS ?= $(PARAMS_$(UNIT))
 export VERILOG_TOP_PARAMS = $(PARAMS)
 

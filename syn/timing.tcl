@@ -1,6 +1,27 @@
 set design $::env(DESIGN_NAME)
 set models $::env(MODEL_DIR)
 set children $::env(UNIT_CHILDREN)
+set timed_netlist [file join $::env(RESULTS_DIR) 1_3_timed.v]
+
+# A model written from a two-corner session carries the slow delays at both
+# corners, so the fast model comes from a second session that reads the fast
+# libraries alone and the netlist as the first session repaired it.
+if { [info exists ::env(MODEL_CORNER)] && $::env(MODEL_CORNER) eq "BC" } {
+  read_lef $::env(TECH_LEF)
+  read_lef $::env(SC_LEF)
+  foreach lef $::env(ADDITIONAL_LEFS) {
+    read_lef $lef
+  }
+  foreach lib $::env(BC_LIB_FILES) {
+    read_liberty $lib
+  }
+  read_verilog $timed_netlist
+  link_design $design
+  read_sdc $::env(SDC_FILE)
+  source $::env(PLATFORM_DIR)/setRC.tcl
+  write_timing_model -library_name ${design}_BC [file join $models ${design}_BC.lib]
+  exit
+}
 
 # libraries, the netlist and constraints
 read_lef $::env(TECH_LEF)
@@ -93,11 +114,9 @@ report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_cou
 report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 1 >> $report
 
-# boundary models for the parents
-foreach corner $::env(CORNERS) {
-  write_timing_model -scene $corner -library_name ${design}_$corner \
-    [file join $models ${design}_$corner.lib]
-}
+# slow boundary model for the parents, and the netlist for the fast one
+write_timing_model -scene WC -library_name ${design}_WC [file join $models ${design}_WC.lib]
+write_verilog $timed_netlist
 
 # The parent needs a LEF view only to link. Its size and pin shapes are placeholders.
 set handle [open [file join $models $design.lef] w]
