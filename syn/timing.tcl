@@ -3,9 +3,10 @@ set models $::env(MODEL_DIR)
 set children $::env(UNIT_CHILDREN)
 set timed_netlist [file join $::env(RESULTS_DIR) 1_3_timed.v]
 
-# A model written from a two-corner session carries the slow delays at both
-# corners, so the fast model comes from a second session that reads the fast
-# libraries alone and the netlist as the first session repaired it.
+# A fast model written from a two-corner session keeps clock-to-output delays
+# near the slow ones, which hides hold failures in the parent. The fast model
+# therefore comes from a second session that reads the fast libraries alone
+# and the netlist as the first session repaired it.
 if { [info exists ::env(MODEL_CORNER)] && $::env(MODEL_CORNER) eq "BC" } {
   read_lef $::env(TECH_LEF)
   read_lef $::env(SC_LEF)

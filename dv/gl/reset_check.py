@@ -58,26 +58,31 @@ def checked_bits(ports):
 
 
 def testbench(module, ports, cycles):
+    """Inputs are unknown while reset is asserted and idle after it, so that a
+    control output passes only if reset alone makes it known."""
     checked, is_control = checked_bits(ports)
-    first = 1 if is_control else FLUSH_CYCLES
+    first = 1 - RESET_CYCLES if is_control else FLUSH_CYCLES
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")]
     lines = ["`timescale 1ns/1ps", "module tb;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
     for direction, name, width in ports:
         if name in ("clk_i", "rst_ni"):
             continue
         kind = "reg" if direction == "input" else "wire"
-        init = f" = {width}'d0" if direction == "input" else ""
-        lines.append(f"  {kind} [{width - 1}:0] {name}{init};")
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
     connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
     lines += [f"  {module} dut (\n{connections}\n  );", "  integer cycle;", "  integer fails = 0;"]
     lines.append("  always #0.5 clk_i = ~clk_i;")
+    lines.append("  initial begin")
+    lines += [f"    {name} = {width}'bx;" for name, width in inputs]
     lines += [
-        "  initial begin",
-        f"    repeat ({RESET_CYCLES}) @(posedge clk_i);",
-        "    @(negedge clk_i) rst_ni = 1'b1;",
-        f"    for (cycle = 1; cycle <= {cycles}; cycle = cycle + 1) begin",
+        f"    for (cycle = {1 - RESET_CYCLES}; cycle <= {cycles}; cycle = cycle + 1) begin",
         "      @(negedge clk_i);",
-        f"      if (cycle >= {first}) begin",
+        "      if (cycle == 0) begin",
+        "        rst_ni = 1'b1;",
     ]
+    lines += [f"        {name} = {width}'d0;" for name, width in inputs]
+    lines += ["      end", f"      if (cycle >= {first}) begin"]
     for expression in checked:
         lines += [
             f"        if (^{expression} === 1'bx) begin",
@@ -119,7 +124,7 @@ def check(netlist, cycles):
         return module, False, "simulation did not finish, see run.log"
     unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
     kind = "control outputs" if is_control else "outputs after a flush with known inputs"
-    text = f"{count} {kind}, {summary.group(2)} unknown samples in {cycles} cycles"
+    text = f"{count} {kind}, {summary.group(2)} unknown samples in {cycles} cycles after reset"
     if unknown:
         text += "; first: " + ", ".join(unknown[:3])
     return module, int(summary.group(2)) == 0, text
