@@ -20,6 +20,11 @@ if { [info exists ::env(MODEL_CORNER)] && $::env(MODEL_CORNER) eq "BC" } {
   link_design $design
   read_sdc $::env(SDC_FILE)
   source $::env(PLATFORM_DIR)/setRC.tcl
+  set sta_recovery_removal_checks_enabled 0
+  set reset_ports [get_ports -quiet rst_ni]
+  if { [llength $reset_ports] > 0 } {
+    set_false_path -from $reset_ports
+  }
   write_timing_model -library_name ${design}_BC [file join $models ${design}_BC.lib]
   exit
 }
