@@ -782,7 +782,7 @@ relative to ``lgs_top``. In the macro build the arrays do not exist.
 Table                 Array                                                               Word address
 ====================  ==================================================================  ==============
 Exact way ``w``       ``g_stage[s].u_stage.u_exact.g_way[w].u_ram.mem_q``                  slot
-Action copy ``c``     ``g_stage[s].u_stage.u_action.u_mem.g_copy[c].u_ram.mem_q``          action index
+Action copy ``c``     ``g_stage[s].u_stage.u_action.u_mem.g_copy[c].u_copy.u_ram.mem_q``   action index
 Stateful array ``a``  ``g_stage[s].u_stage.g_salu[a].u_salu.u_ram.mem_q``                  register index
 Counters              ``g_stage[s].u_stage.u_cntmtr.u_cnt.u_ram.mem_q``                    counter index
 Meters                ``g_stage[s].u_stage.u_cntmtr.u_mtr.u_ram.mem_q``                    meter index

@@ -88,7 +88,7 @@ class Backdoor:
             if table == EXACT:
                 ram = st.u_exact.g_way[unit].u_ram
             elif table == ACTION:
-                ram = st.u_action.u_mem.g_copy[unit].u_ram
+                ram = st.u_action.u_mem.g_copy[unit].u_copy.u_ram
             elif table in (SALU0, SALU1):
                 ram = st.g_salu[int(table[-1])].u_salu.u_ram
             elif table == COUNTER:

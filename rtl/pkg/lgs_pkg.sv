@@ -423,10 +423,6 @@ package lgs_pkg;
   // helpers
   // ---------------------------------------------------------------------------
 
-  function automatic logic [7:0] lgs_image_byte(logic [NumW-1:0][31:0] w, int unsigned k);
-    return w[k/4][31-8*(k%4)-:8];
-  endfunction
-
   function automatic int unsigned lgs_secded_check_bits(int unsigned data_w);
     int unsigned r;
     r = 1;

@@ -25,10 +25,7 @@ module lgs_action
     input  logic            [            31:0]       hash1_i,
     output lgs_salu_req_t   [     NumSalu-1:0]       salu_req_o,
     output lgs_cntmtr_req_t                          cntmtr_req_o,
-    input  logic            [     NumSalu-1:0]       salu_valid_i,
-    input  logic            [     NumSalu-1:0][31:0] salu_value_i,
-    input  logic                                     color_valid_i,
-    input  logic            [      ColorW-1:0]       color_i,
+    output lgs_stateful_dest_t                       dest_o,
     output lgs_phv_t                                 phv_o,
     output logic            [  NumHeaders-1:0]       hdr_set_o,
     output logic            [  NumHeaders-1:0]       hdr_clear_o,
@@ -37,13 +34,6 @@ module lgs_action
 );
 
   localparam int unsigned WordToMerge = MergeCycle - WordCycle;
-
-  typedef struct packed {
-    logic [NumSalu-1:0]        salu_en;
-    lgs_cnt_id_t [NumSalu-1:0] salu_dst;
-    logic                      color_en;
-    lgs_cnt_id_t               color_dst;
-  } dest_t;
 
   // the reserved bits of the word are stored with it but never read
   logic word_valid;
@@ -70,7 +60,6 @@ module lgs_action
       .init_done_o  (init_done_o)
   );
 
-  lgs_phv_t alu_phv;
 
   lgs_action_alu u_alu (
       .clk_i        (clk_i),
@@ -81,13 +70,13 @@ module lgs_action
       .action_data_i(action_data_i),
       .hash0_i      (hash0_i),
       .hash1_i      (hash1_i),
-      .phv_o        (alu_phv)
+      .phv_o        (phv_o)
   );
 
   // stateful requests
   lgs_salu_req_t [NumSalu-1:0] salu_req_d;
   lgs_cntmtr_req_t cntmtr_req_d;
-  dest_t dest_d;
+  lgs_stateful_dest_t dest_d;
 
   // container reads of the stateful controls
   localparam int unsigned ReadOpnd = 0;
@@ -195,10 +184,9 @@ module lgs_action
   end
 
   // destinations and header masks wait for the stateful results
-  dest_t [StatefulLatency:0] dest_q;
+  lgs_stateful_dest_t [StatefulLatency:0] dest_q;
   logic [WordToMerge-1:0][NumHeaders-1:0] hdr_set_q;
   logic [WordToMerge-1:0][NumHeaders-1:0] hdr_clear_q;
-  dest_t dest;
 
   // the destinations are taken with the requests, one cycle before the units
   // see them, so the queue is one entry longer than the unit latency
@@ -221,36 +209,11 @@ module lgs_action
     end
   end
 
-  assign dest        = dest_q[StatefulLatency];
+  assign dest_o      = dest_q[StatefulLatency];
   assign hdr_set_o   = hdr_set_q[WordToMerge-1];
   assign hdr_clear_o = hdr_clear_q[WordToMerge-1];
 
-  // stateful results after the operations, meter color last
-  function automatic lgs_phv_t write_container(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] value);
-    unique case (id.cls)
-      CntB:    phv.b[id.idx] = value[7:0];
-      CntH:    phv.h[id.idx] = value[15:0];
-      CntW:    phv.w[id.idx] = value;
-      default: ;
-    endcase
-    return phv;
-  endfunction
-
-  always_comb begin
-    phv_o = alu_phv;
-    for (int unsigned a = 0; a < NumSalu; a++) begin
-      if (dest.salu_en[a] && salu_valid_i[a]) begin
-        phv_o = write_container(phv_o, dest.salu_dst[a], salu_value_i[a]);
-      end
-    end
-    if (dest.color_en && color_valid_i) begin
-      phv_o = write_container(phv_o, dest.color_dst, 32'(color_i));
-    end
-  end
-
   `LGS_ASSERT_INIT(AluLatency_A, AluLatency == MergeCycle - WordCycle)
   `LGS_ASSERT_INIT(SaluDepthPow2_A, (SALU_DEPTH & (SALU_DEPTH - 1)) == 0)
-  `LGS_ASSERT(SaluResult_A, (dest.salu_en & ~salu_valid_i) == '0, clk_i, !rst_ni)
-  `LGS_ASSERT(ColorResult_A, dest.color_en |-> color_valid_i, clk_i, !rst_ni)
 
 endmodule

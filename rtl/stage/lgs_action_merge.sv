@@ -13,7 +13,6 @@ module lgs_action_merge
     input  lgs_cnt_id_t                         first_i,
     input  logic        [NumOps-1:0]            write_i,
     input  lgs_cnt_id_t [NumOps-1:0]            dst_i,
-    // slot values are whole 32-bit containers; a narrow slice keeps its low bits
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NumOps-1:0][     31:0] value_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -37,20 +36,27 @@ module lgs_action_merge
     end
   end
 
+  // slot values are whole 32-bit containers, so a narrow slice keeps their low bits
+  logic [NumOps-1:0][WIDTH-1:0] candidate;
+
+  for (genvar k = 0; k < NumOps; k++) begin : g_candidate
+    assign candidate[k] = value_i[k][WIDTH-1:0];
+  end
+
   for (genvar j = 0; j < COUNT; j++) begin : g_cnt
-    logic [ NumOps:0]           select;
-    logic [WIDTH-1:0][NumOps:0] column;
-    logic [WIDTH-1:0]           value;
+    logic [ NumOps:0] select;
+    logic [WIDTH-1:0] value;
 
     assign select = {hit[j] == '0, hit[j]};
 
-    for (genvar bit_index = 0; bit_index < WIDTH; bit_index++) begin : g_bit
-      for (genvar k = 0; k < NumOps; k++) begin : g_slot_bit
-        assign column[bit_index][k] = value_i[k][bit_index];
-      end
-      assign column[bit_index][NumOps] = cnt_i[j][bit_index];
-      assign value[bit_index] = |(column[bit_index] & select);
-    end
+    lgs_onehot_mux #(
+        .WIDTH(WIDTH),
+        .COUNT(NumOps + 1)
+    ) u_select (
+        .select_i(select),
+        .data_i  ({cnt_i[j], candidate}),
+        .data_o  (value)
+    );
 
     always_ff @(posedge clk_i) begin
       cnt_o[j] <= value;

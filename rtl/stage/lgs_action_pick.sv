@@ -11,35 +11,36 @@ module lgs_action_pick
     output logic     [       31:0] w_o
 );
 
-  // and-or over a one-hot select maps onto complex gates at about half the
-  // cells of a mux tree
   lgs_cnt_sel_t select;
 
   assign select = lgs_cnt_sel_t'(1) << idx_i;
 
-  for (genvar bit_index = 0; bit_index < 8; bit_index++) begin : g_b
-    logic [NumB-1:0] column;
-    for (genvar i = 0; i < NumB; i++) begin : g_cnt
-      assign column[i] = phv_i.b[i][bit_index];
-    end
-    assign b_o[bit_index] = |(column & select);
-  end
+  lgs_onehot_mux #(
+      .WIDTH(8),
+      .COUNT(NumB)
+  ) u_b (
+      .select_i(select),
+      .data_i  (phv_i.b),
+      .data_o  (b_o)
+  );
 
-  for (genvar bit_index = 0; bit_index < 16; bit_index++) begin : g_h
-    logic [NumH-1:0] column;
-    for (genvar i = 0; i < NumH; i++) begin : g_cnt
-      assign column[i] = phv_i.h[i][bit_index];
-    end
-    assign h_o[bit_index] = |(column & select);
-  end
+  lgs_onehot_mux #(
+      .WIDTH(16),
+      .COUNT(NumH)
+  ) u_h (
+      .select_i(select),
+      .data_i  (phv_i.h),
+      .data_o  (h_o)
+  );
 
-  for (genvar bit_index = 0; bit_index < 32; bit_index++) begin : g_w
-    logic [NumW-1:0] column;
-    for (genvar i = 0; i < NumW; i++) begin : g_cnt
-      assign column[i] = phv_i.w[i][bit_index];
-    end
-    assign w_o[bit_index] = |(column & select);
-  end
+  lgs_onehot_mux #(
+      .WIDTH(32),
+      .COUNT(NumW)
+  ) u_w (
+      .select_i(select),
+      .data_i  (phv_i.w),
+      .data_o  (w_o)
+  );
 
   `LGS_ASSERT_INIT(CountMatches_A, NumB == CntCount && NumH == CntCount && NumW == CntCount)
 

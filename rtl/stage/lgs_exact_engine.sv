@@ -76,7 +76,6 @@ module lgs_exact_engine
   logic seed_write;
 
   logic drain_q;
-  logic [StashEntries-1:0] drain_try_q;
   logic [StashEntries-1:0] drain_ready;
   logic [StashIdxW-1:0] drain_idx;
   logic drain_start;
@@ -91,17 +90,12 @@ module lgs_exact_engine
   logic chain_start;
   logic chain_end;
   logic [StashIdxW-1:0] chain_idx;
-  logic [StashIdxW-1:0] chain_ptr_q;
   lgs_tbl_rsp_t chain_rsp_q;
   lgs_tbl_rsp_t done_rsp;
   logic [StashEntries-1:0] stash_valid;
   logic [MovesW-1:0] limit_q;
 
   logic [NumWays-1:0][DEPTH-1:0] mirror_q;
-  logic mirror_we;
-  logic [WayW-1:0] mirror_way;
-  logic [IdxW-1:0] mirror_slot;
-  logic mirror_val;
 
   logic stash_match;
   logic [StashIdxW-1:0] stash_match_idx;
@@ -118,16 +112,12 @@ module lgs_exact_engine
   logic [NumWays-1:0] cand_full_q;
   slots_t read_slot_q;
   slots_t read_slot_d;
-  logic [NumWays-1:0][EntryCodeW-1:0] raw_q;
   lgs_exact_entry_t [NumWays-1:0] dec_entry;
   logic [NumWays-1:0] dec_sbe;
   logic [NumWays-1:0] dec_dbe;
   lgs_exact_entry_t [NumWays-1:0] entry_q;
   logic [NumWays-1:0] dbe_q;
   logic [NumWays-1:0] issue;
-  logic [NumWays-1:0] issue_q;
-  logic [NumWays-1:0] rep_read_q;
-  logic [NumWays-1:0] decode_q;
 
   lgs_exact_fields_t [NumWays-1:0] fields;
   logic [NumWays-1:0][ExactKeyW-1:0] hash_key;
@@ -153,8 +143,6 @@ module lgs_exact_engine
   lgs_exact_entry_t [MaxMoves-1:0] path_entry;
   logic [MovesW-1:0] step_q;
   logic [MovesW-1:0] step_d;
-
-  lgs_exact_err_t [NumWays-1:0] err_q;
 
   function automatic logic [WayW-1:0] lowest(logic [NumWays-1:0] mask);
     logic [WayW-1:0] way;
@@ -199,49 +187,25 @@ module lgs_exact_engine
   );
 
   // read data and correction
-  for (genvar w = 0; w < NumWays; w++) begin : g_dec
-    lgs_secded_dec #(
-        .DATA_W(EntryW)
-    ) u_dec (
-        .code_i(raw_q[w]),
-        .data_o(dec_entry[w]),
-        .sbe_o (dec_sbe[w]),
-        .dbe_o (dec_dbe[w])
-    );
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < NumWays; w++) begin
-      if (issue_q[w] || rep_read_q[w]) raw_q[w] <= b_rdata_i[w];
-    end
-    if (state_q == EngDecode) begin
-      entry_q <= dec_entry;
-      dbe_q   <= dec_dbe;
-    end
-  end
-
-  // every port b read is checked and reported, also when a drain step is
-  // abandoned before its decode
   assign issue = b_req_o & ~b_we_o;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_q    <= '0;
-      rep_read_q <= '0;
-      decode_q   <= '0;
-      err_q      <= '0;
-    end else begin
-      issue_q    <= issue;
-      rep_read_q <= rep_read_i;
-      decode_q   <= issue_q;
-      for (int w = 0; w < NumWays; w++) begin
-        err_q[w].valid <= decode_q[w] && (dec_sbe[w] || dec_dbe[w]);
-        err_q[w].dbe   <= dec_dbe[w];
-        err_q[w].way   <= WayW'(w);
-        err_q[w].slot  <= MaxSlotW'(read_slot_q[w]);
-      end
-    end
-  end
+  lgs_exact_read #(
+      .DEPTH(DEPTH)
+  ) u_read (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .issue_i    (issue),
+      .rep_read_i (rep_read_i),
+      .rdata_i    (b_rdata_i),
+      .slot_i     (read_slot_q),
+      .load_i     (state_q == EngDecode),
+      .dec_entry_o(dec_entry),
+      .dec_sbe_o  (dec_sbe),
+      .dec_dbe_o  (dec_dbe),
+      .entry_o    (entry_q),
+      .dbe_o      (dbe_q),
+      .err_o      (err_o)
+  );
 
   // candidate checks
   always_comb begin
@@ -280,16 +244,6 @@ module lgs_exact_engine
       for (int w = 0; w < NumWays; w++) begin
         cand_full_q[w] <= mirror_q[w][cand_slot_q[w]];
       end
-    end
-  end
-
-  // stash drain candidates, lowest entry first
-  always_comb begin
-    drain_ready = '0;
-    drain_idx   = '0;
-    for (int s = StashEntries - 1; s >= 0; s--) begin
-      drain_ready[s] = drain_try_q[s] && stash_o[s].valid;
-      if (drain_ready[s]) drain_idx = StashIdxW'(s);
     end
   end
 
@@ -523,62 +477,29 @@ module lgs_exact_engine
     end
   end
 
-  // chained drains
-  // an insert that still has levels to spare gives one stash key another
-  // search before it is answered, so that the stash keeps draining while
-  // commands arrive back to back; the keys take turns
-  assign chain_ok = req_q.op == TblInsert && stash_valid != '0 && moves < MovesW'(ChainLevels);
-
-  always_comb begin
-    chain_idx = '0;
-    for (int s = 2 * StashEntries - 1; s >= 0; s--) begin
-      if (stash_valid[s%StashEntries] && (s >= StashEntries || StashIdxW'(s) >= chain_ptr_q)) begin
-        chain_idx = StashIdxW'(s % StashEntries);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_q     <= 1'b0;
-      chain_ptr_q <= '0;
-      limit_q     <= MovesW'(MaxMoves);
-    end else begin
-      if (chain_start) begin
-        chain_q     <= 1'b1;
-        chain_ptr_q <= chain_idx + 1'b1;
-        limit_q     <= MovesW'(ChainLevels) - moves;
-      end else if (state_q == EngIdle) begin
-        chain_q <= 1'b0;
-        limit_q <= MovesW'(MaxMoves);
-      end
-    end
-  end
-
-  // drain bookkeeping
-  // a delete from a way gives every stash key one more search; the stash
-  // entry is cleared one cycle after the key is written into its way
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_q       <= 1'b0;
-      drain_try_q   <= '0;
-      drain_clear_q <= 1'b0;
-    end else begin
-      if (accept) begin
-        drain_q <= 1'b0;
-      end else if (drain_start || chain_start) begin
-        drain_q <= 1'b1;
-      end
-      drain_clear_q <= drain_done && state_q == EngWrite;
-      for (int s = 0; s < StashEntries; s++) begin
-        if (way_freed) begin
-          drain_try_q[s] <= stash_o[s].valid;
-        end else if (!stash_o[s].valid || (drain_done && stash_hit_idx_q == StashIdxW'(s))) begin
-          drain_try_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  lgs_exact_drain u_drain (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .idle_i       (state_q == EngIdle),
+      .write_i      (state_q == EngWrite),
+      .accept_i     (accept),
+      .insert_i     (req_q.op == TblInsert),
+      .stash_valid_i(stash_valid),
+      .hit_idx_i    (stash_hit_idx_q),
+      .way_freed_i  (way_freed),
+      .drain_start_i(drain_start),
+      .drain_done_i (drain_done),
+      .chain_start_i(chain_start),
+      .moves_i      (moves),
+      .drain_ready_o(drain_ready),
+      .drain_idx_o  (drain_idx),
+      .drain_o      (drain_q),
+      .clear_o      (drain_clear_q),
+      .chain_ok_o   (chain_ok),
+      .chain_idx_o  (chain_idx),
+      .chain_o      (chain_q),
+      .limit_o      (limit_q)
+  );
 
   // path search
   lgs_exact_path #(
@@ -611,64 +532,33 @@ module lgs_exact_engine
       .path_entry_o (path_entry)
   );
 
-  // port b
-  always_comb begin
-    b_req_o     = '0;
-    b_we_o      = '0;
-    b_addr_o    = read_slot_q;
-    b_entry_o   = '0;
-    mirror_we   = 1'b0;
-    mirror_way  = path_way[step_q];
-    mirror_slot = path_slot[step_q];
-    mirror_val  = req_q.op == TblInsert;
-
-    unique case (state_q)
-      EngSweep: begin
-        b_req_o  = '1;
-        b_we_o   = '1;
-        b_addr_o = {NumWays{sweep_q}};
-      end
-
-      EngRead: begin
-        b_req_o  = '1;
-        b_addr_o = cand_slot_q;
-      end
-
-      EngChoose: begin
-        if (!found && !dead) begin
-          b_req_o  = next_re;
-          b_addr_o = next_slot;
-        end
-      end
-
-      // the path is written from its empty end, so a moved key is in its new
-      // slot before the next write reuses its old one
-      EngWrite: begin
-        mirror_we                  = 1'b1;
-        b_req_o[path_way[step_q]]  = 1'b1;
-        b_we_o[path_way[step_q]]   = 1'b1;
-        b_addr_o[path_way[step_q]] = path_slot[step_q];
-        if (step_q != '0) begin
-          b_entry_o[path_way[step_q]] = path_entry[step_q-1];
-        end else if (req_q.op == TblInsert) begin
-          b_entry_o[path_way[0]] = new_entry;
-        end
-      end
-
-      default: ;
-    endcase
-  end
-
-  // valid mirror
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int w = 0; w < NumWays; w++) begin
-        mirror_q[w] <= '0;
-      end
-    end else if (mirror_we) begin
-      mirror_q[mirror_way][mirror_slot] <= mirror_val;
-    end
-  end
+  // port b and valid mirror
+  lgs_exact_write #(
+      .DEPTH(DEPTH)
+  ) u_write (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .sweep_i     (state_q == EngSweep),
+      .sweep_slot_i(sweep_q),
+      .read_i      (state_q == EngRead),
+      .cand_slot_i (cand_slot_q),
+      .walk_i      (state_q == EngChoose && !found && !dead),
+      .walk_re_i   (next_re),
+      .walk_slot_i (next_slot),
+      .read_slot_i (read_slot_q),
+      .write_i     (state_q == EngWrite),
+      .insert_i    (req_q.op == TblInsert),
+      .path_way_i  (path_way),
+      .path_slot_i (path_slot),
+      .path_entry_i(path_entry),
+      .step_i      (step_q),
+      .new_entry_i (new_entry),
+      .b_req_o     (b_req_o),
+      .b_we_o      (b_we_o),
+      .b_addr_o    (b_addr_o),
+      .b_entry_o   (b_entry_o),
+      .mirror_o    (mirror_q)
+  );
 
   // occupancy, which locks the seeds
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -690,7 +580,6 @@ module lgs_exact_engine
   assign rep_dbe_o       = dec_dbe;
   assign tbl_req_ready_o = state_q == EngIdle;
   assign tbl_rsp_o       = rsp_q;
-  assign err_o           = err_q;
   assign init_done_o     = init_done_q;
 
 `ifndef SYNTHESIS
@@ -732,7 +621,6 @@ module lgs_exact_engine
   `LGS_ASSERT(ChainLimit_A, chain_q && state_q == EngChoose |-> level <= limit_q, clk_i, !rst_ni)
   `LGS_ASSERT(ChainAnswer_A, chain_q && state_q != EngIdle && !chain_end |-> !rsp_d.valid, clk_i,
               !rst_ni)
-  `LGS_ASSERT_NEVER(RepairBesideEngine_A, (issue & rep_read_i) != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ChainNested_A, chain_start && (drain_q || chain_q), clk_i, !rst_ni)
 
 endmodule

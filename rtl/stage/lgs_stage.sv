@@ -283,6 +283,7 @@ module lgs_stage
   logic            [     NumSalu-1:0][31:0] salu_unit_value;
   logic                                     color_valid;
   logic            [      ColorW-1:0]       color;
+  lgs_stateful_dest_t                       stateful_dest;
   lgs_phv_t                                 action_phv;
   logic            [  NumHeaders-1:0]       hdr_set;
   logic            [  NumHeaders-1:0]       hdr_clear;
@@ -311,10 +312,7 @@ module lgs_stage
       .hash1_i      (hash_q[HashWait][1]),
       .salu_req_o   (salu_req),
       .cntmtr_req_o (cntmtr_req),
-      .salu_valid_i (salu_out_valid),
-      .salu_value_i (salu_out_value),
-      .color_valid_i(color_valid),
-      .color_i      (color),
+      .dest_o       (stateful_dest),
       .phv_o        (action_phv),
       .hdr_set_o    (hdr_set),
       .hdr_clear_o  (hdr_clear),
@@ -463,10 +461,10 @@ module lgs_stage
       .init_done_o  (cntmtr_init_done)
   );
 
-  // packet results, control results or the slot as it came
+  // packet results, control results or the slot as it came, in the output
+  // register
   lgs_meta_t                     merge_meta;
   logic                          merge_own;
-  lgs_slot_t                     slot_d;
   logic        [CtrlResultW-1:0] ctrl_result;
   lgs_status_e                   ctrl_status;
 
@@ -492,34 +490,23 @@ module lgs_stage
     endcase
   end
 
-  always_comb begin
-    slot_d.meta = merge_meta;
-    slot_d.phv  = action_phv;
-    if (is_packet(merge_meta.kind)) begin
-      slot_d.meta.hdr_valid = (merge_meta.hdr_valid & ~hdr_clear) | hdr_set;
-    end
-    if (merge_own) begin
-      slot_d.meta.ctrl.status = ctrl_status;
-      slot_d.phv.w[CtrlResultW0+:CtrlResultW/32] = ctrl_result;
-    end
-  end
-
-  lgs_meta_t out_meta_q;
-  lgs_phv_t  out_phv_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_meta_q <= '0;
-    end else begin
-      out_meta_q <= slot_d.meta;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    out_phv_q <= slot_d.phv;
-  end
-
-  assign slot_o = {out_meta_q, out_phv_q};
+  lgs_stage_out u_out (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .meta_i       (merge_meta),
+      .own_i        (merge_own),
+      .phv_i        (action_phv),
+      .hdr_set_i    (hdr_set),
+      .hdr_clear_i  (hdr_clear),
+      .dest_i       (stateful_dest),
+      .salu_valid_i (salu_out_valid),
+      .salu_value_i (salu_out_value),
+      .color_valid_i(color_valid),
+      .color_i      (color),
+      .ctrl_result_i(ctrl_result),
+      .ctrl_status_i(ctrl_status),
+      .slot_o       (slot_o)
+  );
 
   // ecc events in source order, commit and sweep
   lgs_stage_ecc u_ecc (

@@ -176,6 +176,14 @@ package lgs_stage_pkg;
     logic [ColorW-1:0]    color_in;
   } lgs_cntmtr_req_t;
 
+  // phv destinations of the stateful results, carried to the stage output
+  typedef struct packed {
+    logic [NumSalu-1:0]        salu_en;
+    lgs_cnt_id_t [NumSalu-1:0] salu_dst;
+    logic                      color_en;
+    lgs_cnt_id_t               color_dst;
+  } lgs_stateful_dest_t;
+
   // ecc event sources of one stage, each at most one event per cycle; the
   // highest source with a double-bit error gives the location of the cycle
   localparam int unsigned EccExactPorts = 8;
@@ -185,16 +193,6 @@ package lgs_stage_pkg;
   localparam int unsigned EccSrcCounter = EccSrcSalu + NumSalu;
   localparam int unsigned EccSrcMeter = EccSrcCounter + 1;
   localparam int unsigned EccSources = EccSrcMeter + 1;
-
-  // container access
-  function automatic logic [31:0] lgs_cnt_read(lgs_phv_t phv, lgs_cnt_id_t id);
-    unique case (id.cls)
-      CntB:    return {24'b0, phv.b[id.idx]};
-      CntH:    return {16'b0, phv.h[id.idx]};
-      CntW:    return phv.w[id.idx];
-      default: return '0;
-    endcase
-  endfunction
 
   function automatic logic [31:0] lgs_index_source(
       lgs_index_kind_e kind, logic [4:0] shift, logic [31:0] hash0, logic [31:0] hash1,

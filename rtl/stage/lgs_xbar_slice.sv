@@ -43,15 +43,6 @@ module lgs_xbar_slice
 
   assign select = select_bank_q[epoch_i];
 
-  // bit b of every phv byte
-  logic [7:0][PhvBytes-1:0] phv_bits;
-
-  for (genvar n = 0; n < PhvBytes; n++) begin : g_column
-    for (genvar b = 0; b < 8; b++) begin : g_bit
-      assign phv_bits[b][n] = phv_bytes_i[n][b];
-    end
-  end
-
   for (genvar i = 0; i < XbarEntryBytes; i++) begin : g_key
     logic [PhvBytes-1:0] hot;
 
@@ -59,9 +50,14 @@ module lgs_xbar_slice
       assign hot[n] = select[i] == PhvByteW'(n);
     end
 
-    for (genvar b = 0; b < 8; b++) begin : g_bit
-      assign key_d[i][b] = |(hot & phv_bits[b]);
-    end
+    lgs_onehot_mux #(
+        .WIDTH(8),
+        .COUNT(PhvBytes)
+    ) u_select (
+        .select_i(hot),
+        .data_i  (phv_bytes_i),
+        .data_o  (key_d[i])
+    );
   end
 
   always_ff @(posedge clk_i) begin

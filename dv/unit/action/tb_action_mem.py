@@ -118,13 +118,13 @@ class Bench:
         return int(dut.word_o.value)
 
     def ram(self, copy, index):
-        return int(self.dut.g_copy[copy].u_ram.mem_q[index].value)
+        return int(self.dut.g_copy[copy].u_copy.u_ram.mem_q[index].value)
 
     def plant(self, copy, index, bits):
         value = self.ram(copy, index)
         for bit in bits:
             value ^= 1 << bit
-        self.dut.g_copy[copy].u_ram.mem_q[index].value = value
+        self.dut.g_copy[copy].u_copy.u_ram.mem_q[index].value = value
 
 
 async def loaded_bench(dut, index, word):

@@ -28,6 +28,7 @@ def test_action_mem():
         toplevel="lgs_action_mem",
         filelists=["lgs_common.f"],
         extra_sources=[STAGE_RTL / "lgs_stage_pkg.sv",
+                       STAGE_RTL / "lgs_action_copy.sv",
                        STAGE_RTL / "lgs_action_mem.sv"],
         test_module="tb_action_mem",
         test_dir=HERE,

@@ -522,7 +522,7 @@ class ExactBench:
 
     def drain_pending(self):
         eng = self.dut.u_engine
-        return int(eng.drain_try_q.value) & int(eng.u_stash.valid_q.value)
+        return int(eng.u_drain.try_q.value) & int(eng.u_stash.valid_q.value)
 
     def fix_busy(self):
         fix = self.dut.u_fix
@@ -541,7 +541,7 @@ class ExactBench:
         eng = self.dut.u_engine
         for _ in range(QUIET_WATCHDOG):
             busy = self.cur is not None or self.queue
-            idle = int(eng.state_q.value) == ENG_IDLE and not int(eng.drain_clear_q.value)
+            idle = int(eng.state_q.value) == ENG_IDLE and not int(eng.u_drain.clear_o.value)
             if not busy and idle and not self.drain_pending():
                 return
             await FallingEdge(self.dut.clk_i)

@@ -305,7 +305,7 @@ def ram_word(dut, where):
     if ram == "exact":
         return dut.u_exact.g_way[at[0]].u_ram.mem_q[at[1]]
     if ram == "action":
-        return dut.u_action.u_mem.g_copy[at[0]].u_ram.mem_q[at[1]]
+        return dut.u_action.u_mem.g_copy[at[0]].u_copy.u_ram.mem_q[at[1]]
     if ram == "salu":
         return dut.g_salu[at[0]].u_salu.u_ram.mem_q[at[1]]
     if ram == "cnt":
@@ -609,7 +609,7 @@ def code_bit(data_bit):
 
 
 def ram(dut, copy):
-    return dut.u_action.u_mem.g_copy[copy].u_ram.mem_q
+    return dut.u_action.u_mem.g_copy[copy].u_copy.u_ram.mem_q
 
 
 def flip(mem, index, data_bits):
