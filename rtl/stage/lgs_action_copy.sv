@@ -4,23 +4,23 @@ module lgs_action_copy
   import lgs_pkg::*;
   import lgs_stage_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic         [                      1:0] copy_i,
-    input  logic                                     re_i,
-    input  logic         [          ActionAddrW-1:0] raddr_i,
-    input  logic                                     check_i,
-    input  logic                                     scrub_i,
-    input  logic                                     clear_i,
-    input  logic         [          ActionAddrW-1:0] clear_addr_i,
-    input  logic                                     fill_i,
-    input  logic         [          ActionAddrW-1:0] fill_addr_i,
-    input  logic         [          ActionWordW-1:0] fill_data_i,
-    input  logic         [           ActionSegs-1:0] fill_dbe_i,
-    output logic         [          ActionWordW-1:0] rdata_o,
-    output logic         [           ActionSegs-1:0] seg_dbe_o,
-    output logic                                     dbe_o,
-    output lgs_ecc_evt_t                             ecc_evt_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic         [            1:0] copy_i,
+    input  logic                           re_i,
+    input  logic         [ActionAddrW-1:0] raddr_i,
+    input  logic                           check_i,
+    input  logic                           scrub_i,
+    input  logic                           clear_i,
+    input  logic         [ActionAddrW-1:0] clear_addr_i,
+    input  logic                           fill_i,
+    input  logic         [ActionAddrW-1:0] fill_addr_i,
+    input  logic         [ActionWordW-1:0] fill_data_i,
+    input  logic         [ ActionSegs-1:0] fill_dbe_i,
+    output logic         [ActionWordW-1:0] rdata_o,
+    output logic         [ ActionSegs-1:0] seg_dbe_o,
+    output logic                           dbe_o,
+    output lgs_ecc_evt_t                   ecc_evt_o
 );
 
   typedef logic [ActionCodeW-1:0] code_t;
@@ -31,10 +31,10 @@ module lgs_action_copy
     logic [ActionAddrW-1:0] addr;
   } write_t;
 
-  logic                   ram_we;
-  logic [ActionAddrW-1:0] ram_waddr;
-  code_t                  ram_wdata;
-  code_t                  ram_rdata;
+  logic                    ram_we;
+  logic  [ActionAddrW-1:0] ram_waddr;
+  code_t                   ram_wdata;
+  code_t                   ram_rdata;
 
   lgs_ram_1r1w #(
       .WIDTH(ActionCodeW),
@@ -88,9 +88,9 @@ module lgs_action_copy
   assign dbe = check_q && (seg_dbe != '0);
   assign sbe = check_q && (seg_sbe != '0) && !dbe;
 
-  word_t                  decoded_q;
-  logic                   writeback_q;
-  logic [ActionAddrW-1:0] writeback_index_q;
+  word_t                   decoded_q;
+  logic                    writeback_q;
+  logic  [ActionAddrW-1:0] writeback_index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -132,8 +132,8 @@ module lgs_action_mem
     end
   end
 
-  logic  [ActionCopies-1:0]                  ram_re;
-  logic  [ActionCopies-1:0][ActionAddrW-1:0] ram_raddr;
+  logic [ActionCopies-1:0]                  ram_re;
+  logic [ActionCopies-1:0][ActionAddrW-1:0] ram_raddr;
 
   always_comb begin
     for (int unsigned c = 0; c < ActionCopies; c++) begin
@@ -156,9 +156,9 @@ module lgs_action_mem
   logic  [ActionCopies-1:0][ ActionSegs-1:0] fill_dbe;
 
   // copies, each with its own decoders, encoders and write port
-  word_t [ActionCopies-1:0]                 rdata;
-  logic  [ActionCopies-1:0][ActionSegs-1:0] seg_dbe;
-  logic  [ActionCopies-1:0]                 dbe;
+  word_t [ActionCopies-1:0]                  rdata;
+  logic  [ActionCopies-1:0][ ActionSegs-1:0] seg_dbe;
+  logic  [ActionCopies-1:0]                  dbe;
 
   for (genvar c = 0; c < ActionCopies; c++) begin : g_copy
     if (c == CopyShadow) begin : g_shadow

@@ -7,19 +7,19 @@ module lgs_exact_read
     parameter  int unsigned DEPTH = ExactDepthDefault,
     localparam int unsigned IdxW  = $clog2(DEPTH)
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
-    input  logic             [NumWays-1:0]               issue_i,
-    input  logic             [NumWays-1:0]               rep_read_i,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic             [NumWays-1:0]                 issue_i,
+    input  logic             [NumWays-1:0]                 rep_read_i,
     input  logic             [NumWays-1:0][EntryCodeW-1:0] rdata_i,
     input  logic             [NumWays-1:0][      IdxW-1:0] slot_i,
-    input  logic                                         load_i,
-    output lgs_exact_entry_t [NumWays-1:0]               dec_entry_o,
-    output logic             [NumWays-1:0]               dec_sbe_o,
-    output logic             [NumWays-1:0]               dec_dbe_o,
-    output lgs_exact_entry_t [NumWays-1:0]               entry_o,
-    output logic             [NumWays-1:0]               dbe_o,
-    output lgs_exact_err_t   [NumWays-1:0]               err_o
+    input  logic                                           load_i,
+    output lgs_exact_entry_t [NumWays-1:0]                 dec_entry_o,
+    output logic             [NumWays-1:0]                 dec_sbe_o,
+    output logic             [NumWays-1:0]                 dec_dbe_o,
+    output lgs_exact_entry_t [NumWays-1:0]                 entry_o,
+    output logic             [NumWays-1:0]                 dbe_o,
+    output lgs_exact_err_t   [NumWays-1:0]                 err_o
 );
 
   logic [NumWays-1:0][EntryCodeW-1:0] raw_q;

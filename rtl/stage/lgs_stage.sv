@@ -275,21 +275,21 @@ module lgs_stage
   end
 
   // action word and operations
-  lgs_salu_req_t   [     NumSalu-1:0]       salu_req;
-  lgs_cntmtr_req_t                          cntmtr_req;
-  logic            [     NumSalu-1:0]       salu_out_valid;
-  logic            [     NumSalu-1:0][31:0] salu_out_value;
-  logic            [     NumSalu-1:0]       salu_unit_valid;
-  logic            [     NumSalu-1:0][31:0] salu_unit_value;
-  logic                                     color_valid;
-  logic            [      ColorW-1:0]       color;
-  lgs_stateful_dest_t                       stateful_dest;
-  lgs_phv_t                                 action_phv;
-  logic            [  NumHeaders-1:0]       hdr_set;
-  logic            [  NumHeaders-1:0]       hdr_clear;
-  lgs_ecc_evt_t    [ActionCopies-1:0]       action_ecc;
-  logic                                     action_busy;
-  logic                                     action_init_done;
+  lgs_salu_req_t      [     NumSalu-1:0]       salu_req;
+  lgs_cntmtr_req_t                             cntmtr_req;
+  logic               [     NumSalu-1:0]       salu_out_valid;
+  logic               [     NumSalu-1:0][31:0] salu_out_value;
+  logic               [     NumSalu-1:0]       salu_unit_valid;
+  logic               [     NumSalu-1:0][31:0] salu_unit_value;
+  logic                                        color_valid;
+  logic               [      ColorW-1:0]       color;
+  lgs_stateful_dest_t                          stateful_dest;
+  lgs_phv_t                                    action_phv;
+  logic               [  NumHeaders-1:0]       hdr_set;
+  logic               [  NumHeaders-1:0]       hdr_clear;
+  lgs_ecc_evt_t       [ActionCopies-1:0]       action_ecc;
+  logic                                        action_busy;
+  logic                                        action_init_done;
 
   lgs_action #(
       .SALU_DEPTH(SALU_DEPTH)

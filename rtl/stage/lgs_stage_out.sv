@@ -4,21 +4,21 @@ module lgs_stage_out
   import lgs_pkg::*;
   import lgs_stage_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  lgs_meta_t                                   meta_i,
-    input  logic                                        own_i,
-    input  lgs_phv_t                                    phv_i,
-    input  logic               [ NumHeaders-1:0]        hdr_set_i,
-    input  logic               [ NumHeaders-1:0]        hdr_clear_i,
-    input  lgs_stateful_dest_t                          dest_i,
-    input  logic               [    NumSalu-1:0]        salu_valid_i,
-    input  logic               [    NumSalu-1:0][31:0]  salu_value_i,
-    input  logic                                        color_valid_i,
-    input  logic               [     ColorW-1:0]        color_i,
-    input  logic               [CtrlResultW-1:0]        ctrl_result_i,
-    input  lgs_status_e                                 ctrl_status_i,
-    output lgs_slot_t                                   slot_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  lgs_meta_t                                  meta_i,
+    input  logic                                       own_i,
+    input  lgs_phv_t                                   phv_i,
+    input  logic               [ NumHeaders-1:0]       hdr_set_i,
+    input  logic               [ NumHeaders-1:0]       hdr_clear_i,
+    input  lgs_stateful_dest_t                         dest_i,
+    input  logic               [    NumSalu-1:0]       salu_valid_i,
+    input  logic               [    NumSalu-1:0][31:0] salu_value_i,
+    input  logic                                       color_valid_i,
+    input  logic               [     ColorW-1:0]       color_i,
+    input  logic               [CtrlResultW-1:0]       ctrl_result_i,
+    input  lgs_status_e                                ctrl_status_i,
+    output lgs_slot_t                                  slot_o
 );
 
   function automatic lgs_phv_t write_container(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] value);
