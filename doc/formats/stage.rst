@@ -43,7 +43,9 @@ t+16    slot on ``slot_o``
 ======  =====================================================================
 
 Both lookups answer in ``t+7``. The stateful arrays answer in ``t+13`` and
-their results are held until the counters and meters answer in ``t+15``. The
+their results are held until the counters and meters answer in ``t+15``. They
+are written into the PHV by the stage's output register, not by
+``lgs_action``, so that every output of ``lgs_action`` comes from a flop. The
 meter colour needs five cycles after its request (RAM read, SECDED, refill
 product, clamp and bucket update), which makes the stage two cycles longer
 than the 14 cycles of the architecture's budget. The end-to-end latency at

@@ -43,22 +43,23 @@ module lgs_xbar_slice
 
   assign select = select_bank_q[epoch_i];
 
+  logic [XbarEntryBytes-1:0][PhvBytes-1:0] hot;
+
   for (genvar i = 0; i < XbarEntryBytes; i++) begin : g_key
-    logic [PhvBytes-1:0] hot;
-
     for (genvar n = 0; n < PhvBytes; n++) begin : g_hot
-      assign hot[n] = select[i] == PhvByteW'(n);
+      assign hot[i][n] = select[i] == PhvByteW'(n);
     end
-
-    lgs_onehot_mux #(
-        .WIDTH(8),
-        .COUNT(PhvBytes)
-    ) u_select (
-        .select_i(hot),
-        .data_i  (phv_bytes_i),
-        .data_o  (key_d[i])
-    );
   end
+
+  lgs_onehot_mux #(
+      .WIDTH  (8),
+      .COUNT  (PhvBytes),
+      .OUTPUTS(XbarEntryBytes)
+  ) u_select (
+      .select_i(hot),
+      .data_i  (phv_bytes_i),
+      .data_o  (key_d)
+  );
 
   always_ff @(posedge clk_i) begin
     key_o <= key_d;
