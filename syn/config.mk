@@ -39,7 +39,7 @@ LAYOUT_PARAMS_lgs_salu = DEPTH 256
 LAYOUT_PARAMS_lgs_tcam = ENTRIES 16
 LAYOUT_PARAMS_lgs_exact = DEPTH 256
 ifeq ($(LAYOUT),1)
-PARAMS ?= $(LAYOUT_PARAMS_$(UNIT))
+PARAMS ?= $(or $(LAYOUT_PARAMS_$(UNIT)),$(PARAMS_$(UNIT)))
 endif
 PARAMS ?= $(PARAMS_$(UNIT))
 export VERILOG_TOP_PARAMS = $(PARAMS)
@@ -51,13 +51,14 @@ CHILDREN_lgs_parse_tcam = lgs_parse_store lgs_parse_policy
 CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step \
   lgs_parse_extract lgs_parse_place
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
-CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr
+CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
 CHILDREN_lgs_action = lgs_action_slot lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
   lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_inner lgs_deparse_csum \
   lgs_deparse_gap lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_lane
 CHILDREN_lgs_deparse_lane = lgs_deparse_beat
 CHILDREN_lgs_ctrl = lgs_ctrl_host lgs_ctrl_engine
+CHILDREN_lgs_action_mem = lgs_action_copy
 export UNIT_CHILDREN = $(CHILDREN_$(UNIT))
 export SYNTH_BLACKBOXES = $(UNIT_CHILDREN)
 MODEL_DIR ?= $(WORK_HOME)/models
