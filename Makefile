@@ -12,6 +12,10 @@ INCLUDES  = -Irtl/include
 # whole top at each shipped build
 LINT_JOBS ?=
 
+.PHONY: all lint test coverage targets elab mutants formal synth pnr clean
+
+all: lint test elab
+
 lint:
 	$(PYTHON) rtl/lint/run.py $(if $(LINT_JOBS),--jobs $(LINT_JOBS))
 
@@ -65,6 +69,10 @@ formal:
 
 synth:
 	$(MAKE) -C syn all
+
+# layout of the leaves and the gate-level checks, outside the per-landing checks
+pnr:
+	$(MAKE) -C syn pnr
 
 clean:
 	rm -rf $(BUILD)
