@@ -22,7 +22,7 @@ endmodule
 bind lgs_parse_step lgs_parse_step_cover u_cover (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .step_i  (match_q.valid && !term_i[mc] && hit_i),
+    .step_i  (step_d.valid && read_i.hit),
     .accept_i(action.accept),
     .steps_i (cv.steps)
 );
