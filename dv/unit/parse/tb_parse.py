@@ -435,6 +435,22 @@ async def test_length_field_truncated(dut):
 
 
 @cocotb.test()
+async def test_lookahead_at_limit(dut):
+    """A lookahead piece that ends one byte past the frame reads that byte as zero."""
+    env = ParseEnv(dut, seed=26)
+    # one entry per bit of the byte past the frame, which must never match, then a catch-all
+    entries = [Entry(0x50, la=1 << (16 + k), la_mask=1 << (16 + k), accept=True) for k in range(8)]
+    entries.append(Entry(0x50, accept=True))
+    await env.setup(g.make_config(entries, init_state=0x50, init_off0=63, init_off1=0,
+                                  policy=POLICY_CONTINUE))
+    frames = [env.add_frame(i % 4, bytes((5 * i + j) & 0xFF for j in range(64))) for i in range(64)]
+    await finish(env, 6000)
+    by_ident = {f.ident: r for f, r, _, _ in env.results}
+    assert len(by_ident) == len(frames)
+    assert all(by_ident[f.ident].perr == PERR_NONE for f in frames)
+
+
+@cocotb.test()
 async def test_length_field_pieces(dut):
     """Truncation of the piece that holds the length field, for fields at piece edges."""
     rng = random.Random(24)
