@@ -109,9 +109,10 @@ Architecture review
      - Kept at eight engines. A frame costs its steps, and the specification
        states the capacity.
      - parse ``test_throughput``; capacity stated in the parser format
-       document; top level ``tb_targets.line_rate_budget`` fails at eight
-       stages (0.635 of the offered good rate, ports drop frames for buffer
-       space), a known issue of the README
+       document; top level ``tb_targets.line_rate_budget`` at eight stages
+       asserts the loss of good throughput against three 8-step parse times
+       per budget frame and fails (ports drop good frames for buffer space),
+       a known issue of the README
 
 Second review
 -------------
@@ -274,7 +275,9 @@ the changed plan only.
        337 cycles with frames of at most 32 steps.
      - parse ``test_commit_beside_budget_frames`` (four commits with 8-step
        and budget frames in flight, pauses of 45 to 120 cycles),
-       ``test_commit_pause``
+       ``test_commit_pause``; top level ``tb_targets.latency_commit`` at eight
+       stages (pause and latency of frames around a commit under line-rate
+       traffic, figures in the README)
    * - DR18
      - Frames queue behind an engine that holds a budget frame, so 8-step
        frames of other ports wait 21 to 36 cycles for a step slot.
@@ -284,4 +287,14 @@ the changed plan only.
        started frames take the step slots first.
      - parse ``test_latency_beside_budget_frames``, which fails: 8-step frames
        wait up to 15 cycles at 85% of the step capacity (51 cycles pop to slot
-       against 44), a known issue of the README
+       against 44), a known issue of the README; top level
+       ``tb_targets.latency_budget_neighbour`` and
+       ``latency_budget_neighbour_paced`` at eight stages
+   * - DR19
+     - Counters and meters have fixed sizes, so they cannot be laid out at a
+       reduced parameter value.
+     - low
+     - ``lgs_cntmtr`` is laid out at full size. Its arrays are macros and its
+       logic is near 40,000 cells.
+     - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; not
+       yet laid out, a known issue of the README

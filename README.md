@@ -11,8 +11,9 @@ a command FIFO on a 32-bit AXI4-Lite port.
  rx0..3 ──► lgs_port_in x4 ──► lgs_parse ──► lgs_stage 0 ──► ... ──► lgs_stage N-1 ──► lgs_deparse ──► tx0..3
             (check, 32 KB       (dispatch,     xbar/hash, exact,                        (rebuild,
              buffer per port)    8 engines,    tcam, action,                             checksums,
-                 ▲               reorder)      salu x2, cntmtr                           4 streamers)
-                 │                  ▲              ▲                                          │
+                 ▲               3-cycle step, salu x2, cntmtr                           4 streamers)
+                 │               reorder)          ▲                                          │
+                 │                  ▲              │                                          │
                  └──────────────────┼──────────────┼───────── payload reads, credits ◄────────┘
                                     │              │
  AXI4-Lite ──► lgs_ctrl ── configuration bus, commit, control and scrub slots, table channel
@@ -22,52 +23,57 @@ a command FIFO on a 32-bit AXI4-Lite port.
 ## Documents
 
 - `doc/interface.rst`: ports, registers, descriptors, statuses, ordering rules
-  and the configuration entry formats of every unit.
+  and the configuration entry formats of every unit (`doc/formats/`).
 - `doc/design_review.rst`: faults found in the architecture, their fixes and the
   tests that cover them.
+- `doc/testplan.rst`: the coverage model, its exclusions and the cover points.
 - `sw/lgs_regs.h`: the register header for firmware.
 
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL by unit, `.f` file lists, Verilator lint waivers |
+| `rtl/` | RTL by unit, `.f` file lists, the lint runner and its waivers (`rtl/lint`) |
 | `dv/model/` | transaction-level reference model (`lgsmodel`) and its self-tests |
 | `dv/unit/` | unit testbenches (cocotb) |
 | `dv/tb/`, `dv/env/`, `dv/tests/` | top-level testbench, environment and tests |
 | `dv/known_failures.txt` | failing test cases of the known issues, reported without failing the run |
 | `dv/tests/cases/` | test programs written for the project |
+| `dv/coverage/` | cover modules bound into the RTL, the exclusion list and the coverage check |
 | `dv/mutants/` | mutant table and scripts |
 | `dv/formal/` | SymbiYosys property proofs and the checkers bound into the unit testbenches |
-| `doc/` | specification in reStructuredText |
-| `syn/` | elaboration script and synthesis set-up |
+| `dv/gl/` | gate-level checks of laid-out leaves |
+| `syn/` | elaboration script, synthesis and layout set-up (one `config.mk`, one SDC) |
 | `sw/` | C register header |
 
 ## Build and test
 
-The tests need Verilator 5.052, slang, Yosys with `read_slang`, Python 3.11 and
-the packages `cocotb==2.1.0`, `cocotbext-axi==0.1.28`, `scapy==2.8.0` and
-`pytest`. The test command is
+The tests need Verilator 5.052 (with `verilator_coverage`), slang, Yosys with
+`read_slang`, SymbiYosys, Python 3.11 and the packages `cocotb==2.1.0`,
+`cocotbext-axi==0.1.28`, `scapy==2.8.0`, `pytest` and `pytest-xdist`. The test
+command is
 
 ```
 bash .ci/run
 ```
 
-which installs the Python packages and runs `make lint`, `make test`,
-`make elab`, `make formal` and `make mutants`, and ends with a count of the
-targets that passed. Lint runs first and alone, because Verilator's lint of
-the largest build takes most of a 24 GB machine; the others then run side by
-side. The targets can also be run one at a time.
+which installs the Python packages, sizes its jobs from the cores and the
+available memory (about 6 GB a job), runs `make lint`, `make elab` and
+`make formal` beside `make test`, `make coverage` and `make mutants`, and ends
+with a count of the targets that passed. The targets can also be run one at a
+time.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and on the ends of the parameter ranges |
-| `make test` | every unit testbench, the model self-tests and the top-level tests (two stages, traffic on all four ports), through pytest |
+| `make lint` | Verilator `-Wall` on every unit of the `rtl/*.f` lists at each parameter set of the shipped builds that reaches it, `lgs_top` over port stubs of its units at 1, 8 and 12 stages, and slang on the whole top of each shipped build |
+| `make test` | every unit testbench, the model self-tests and the top-level tests (one and two stages, traffic on all four ports), through pytest, with coverage collected |
+| `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys property proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED), all unbounded |
-| `make mutants` | the mutants of the units listed in `dv/mutants/enabled.txt`, each against its unit test, the hand-written regression mutants of `dv/mutants/regressions.tsv`, and the SymbiYosys equivalence proofs of the survivors listed in `dv/mutants/proved.txt` |
-| `make targets` | the eight- and twelve-stage top-level tests, the large range-end build and the target measurements (not part of `.ci/run`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order) |
+| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt`, the hand-written regression mutants of `dv/mutants/regressions.tsv`, and the equivalence proofs of the survivors in `dv/mutants/proved.txt` |
+| `make targets` | the eight- and twelve-stage top-level tests and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
+| `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
 ## Features
 
@@ -81,84 +87,82 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   through bank allow vectors that come from registers, with a bound on
   refused payload reads that makes the egress latency independent of the
   bank phase.
-- Parser with round-robin admission under lane credits (64 per lane up to
-  eight stages, 128 above) and per-port context shares, eight identical
-  engines of four contexts completing one step per cycle each, window reads,
-  extracts and placement through log-depth byte shifters, a shared 128-entry
-  parse TCAM, run and field extracts, length-field shifts, stacks that offset
-  containers and header ids, every error code with a per-state policy (drop,
-  continue, CPU), the 32-step budget, reorder to per-port order, pipeline
-  time stamps and checksum records for an outer and an inner IP level.
+- Parser with registered inputs and outputs, round-robin admission under
+  lane credits (64 per lane up to eight stages, 128 above) and per-port
+  context shares (24 of 48 at reset), placement of each frame in the engine
+  with the fewest started or waiting contexts, eight identical engines of six
+  contexts, each running a three-cycle step (key and compare, first-hit read,
+  use of the entry) on three frames at once so that it completes one step
+  per cycle, window reads, extracts and placement through log-depth byte
+  shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
+  and field extracts, length-field shifts, stacks that offset containers and
+  header ids, every error code with a per-state policy (drop, continue, CPU),
+  the 32-step budget, reorder to per-port order, a bounded pause at a commit,
+  pipeline time stamps and checksum records for an outer and an inner IP
+  level.
 - Match-action stages, identical modules with the stage number on a port,
   with a 64-byte byte crossbar over the 448 PHV bytes, two programmable
   CRC-32 hashes and a separate exact index pair, a 4-way cuckoo exact table
   with an 8-entry stash that drains back into the ways between commands and
   at the end of an insert, SECDED, hitless insertion of at most 8 moves within
   64 cycles at every scrub rate, a two-cycle priority TCAM, 256 action words
-  of 32 untyped operations merged per container in three epoch copies, two
-  stateful arrays with same-index forwarding, 1,024 counter pairs and 512
-  RFC 2698 meters.
-- Deparser with header compaction by header id, IPv4 header checksums of both
-  levels, RFC 1624 updates of the inner and the outer TCP or UDP checksum over
-  the whole covered header region, header growth to 256 bytes, four egress
-  streamers with `sof`, drop, drop with mirror and CPU punts.
-- Control plane with the command and response FIFOs, argument buffer with
-  poisoning, every error status, shadow configuration with two epoch banks
-  and commit, control slots ordered between packets, the exact-table channel,
-  the scrubber (every damaged action copy corrected in the pass that finds it
-  or by the commit load that copies it, every exact way corrected, no scrub
-  request lost), drop and parse error counters, ECC counters that count every
-  event of every stage in the cycle it happens, each exact correction once,
-  and the interrupt.
+  of 32 untyped operations merged per container in three epoch copies (one
+  leaf each), two stateful arrays with same-index forwarding, 1,024 counter
+  pairs and 512 RFC 2698 meters, and an output register that merges the
+  stateful results and the meter colour.
+- Deparser, in leaves of registered outputs, with header compaction by header
+  id, IPv4 header checksums of both levels, RFC 1624 updates of the inner and
+  the outer TCP or UDP checksum over the whole covered header region, header
+  growth to 256 bytes, four egress streamers with `sof`, drop, drop with
+  mirror and CPU punts.
+- Control plane, in a host leaf (AXI4-Lite, registers, response FIFO,
+  counters) and an engine leaf (command FIFO, command engine, commit, slots),
+  with the argument buffer with poisoning, every error status, shadow
+  configuration with two epoch banks and commit, control slots ordered
+  between packets, the exact-table channel, the scrubber, drop and parse
+  error counters, ECC counters that count every event of every stage in the
+  cycle it happens, and the interrupt.
 
 ## Measured results
 
-The figures below were measured on the RTL of this landing by the make target
-named in each row. The eight- and twelve-stage runs used the hierarchical
-simulation builds of `make targets` (`top_s8`, `top_s12`), two tests at a time
-on the 24 GB build machine.
+Each figure names the make target that measured it and the RTL it ran on.
+"This RTL" is the RTL of this landing. "Previous RTL" is the landing before,
+whose parser had a two-cycle step with four contexts per engine; the figures
+of `make targets` below were not all measured again on this RTL.
 
-| Target | Required | Measured | Target that runs it |
+| Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 1 stage | reported | 54 to 57 cycles by frame length, equal for hit and miss | `make test` |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 166 to 169 cycles by frame length, equal for hit and miss | `make targets` |
-| EOP accepted to first egress beat, 12 stages | reported | 230 to 233 cycles by frame length, equal for hit and miss | `make targets` |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,002 cycles (0.9998 per clock), zero drops, no ingress stall, per-port order kept | `make targets` |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,002 cycles (0.9998 per clock), zero drops, no ingress stall, per-port order kept | `make targets` |
-| 10% malformed frames mixed into line-rate traffic, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate (0.877 per clock), every one of the 1,076 malformed frames counted as a receive drop, no buffer drop | `make targets` |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load, a read seeing the answer at most 49 cycles after the command write, 112,540 frames out meanwhile | `make targets` |
-| simulation speed, 8 stages | reported | 544 cycles per second idle and 335 under traffic (544 and 335 per CPU second) with the hierarchical build, against 147 and 122 per CPU second for the flat build | `make targets` |
+| EOP accepted to first egress beat, 1 stage | reported | 54 to 57 cycles by frame length, equal for hit and miss | `make test`, previous RTL |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss (at most 175 for both) | `make targets`, this RTL |
+| EOP accepted to first egress beat, 12 stages | reported | 230 to 233 cycles by frame length, equal for hit and miss | `make targets`, previous RTL |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, no ingress stall, per-port order kept | `make targets`, this RTL |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,002 cycles (0.9998 per clock), zero drops, no ingress stall, per-port order kept | `make targets`, previous RTL |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), previous RTL |
+| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9981 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), previous RTL |
+| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11) | 7,463 of 8,980 good frames out, 1,517 dropped for buffer space, 0.635 of the offered good rate against the bound of 0.766; no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), previous RTL, fails |
+| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 176 to 187 cycles | `make targets` (`latency_eight_step_three_ports`), previous RTL |
+| the same while the fourth port sends budget frames | at most 200 cycles | back to back: 176 to 567 cycles; one budget frame every 32 cycles: 176 to 262 cycles | `make targets` (`latency_budget_neighbour`, `_paced`), previous RTL, fail |
+| frames around a commit under line-rate traffic, 8 stages | the pause the specification states, no frame lost | admission paused 261 cycles against a longest parse in flight of 27, 3,200 of 3,200 frames out, 167 to 440 cycles of latency | `make targets` (`latency_commit`), previous RTL, fails |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets`, previous RTL |
 
-`make test` ran 152 pytest items on this RTL (109 unit and model
-items and 43 top-level items): every unit testbench, the model self-tests
-and the top-level set on a two-stage build with traffic on all four ports. All
-passed. `make targets` ran 28 items on this RTL: the eight-stage end-to-end set
-(18 cases), the eight-stage scrub case, latency and line rate at eight and
-twelve stages, the malformed and budget-exhausting traffic, the timed inserts,
-the simulation speed and the large range-end build. All passed except
-`line_rate_budget`, as the known issues describe. The top-level set includes
+`make test` holds every unit testbench, the model self-tests and the
+top-level set on one- and two-stage builds with traffic on all four ports:
 every test program (VXLAN termination with an ACL, the per-flow SYN counter,
 metered rate classes, the ECMP hash split and a random program), the corner
-cases (one register index hit on consecutive cycles from four ports with
-register reads between packets, lookups during cuckoo moves, a double-bit error
-on the move path, commit with old-epoch packets in flight, the parse budget on
-exactly the last step, `tkeep` all zero on `tlast`, a table filled to StFull,
-emptied by a quarter and refilled while every stash key is looked up, outer and
-inner checksums of VXLAN frames rewritten at either level or both, with the
-zero UDP checksum rules) and the error cases (single- and double-bit errors
-planted in every ECC-protected table, events of several sources and both
-stages in one cycle, meter configuration over a damaged word, the scrubber on
-errors that no packet touches, at interval 1 against control slots, during
-back-to-back inserts and cuckoo searches and during a commit, with its counts
-compared with the model). Each top-level test checks at its end that every
-frame came out once or was counted once as a drop, per-port order, every
-touched stateful word, counter and meter against the model, the ECC counters
-and every TCP and UDP checksum with scapy.
-
-The fixes of the losses of error statistics, scrubbing and checksums are also
-shown by the hand-written regression mutants of `dv/mutants/regressions.tsv`
-(deliberate test bugs), each of which brings one loss back and is caught by
-its unit test in `make mutants`.
+cases of the requirements, the error cases (single- and double-bit errors in
+every ECC-protected table, the scrubber at every rate, ECC counts compared
+with the model in every scrub slot, commit loads included), and one test per
+parse error policy (`tb_perr`: a truncated lookahead, an extract past the
+256-byte window, a TCP header cut short, IHL below 5 plain, behind a VLAN tag
+and inside VXLAN, an IPv4 total length past the frame, a VLAN and an MPLS
+stack one deeper than their slots, an exhausted budget and TCAM misses, on
+four ports, with egress dissected by scapy and the state of every flow read
+back and compared with the model). Each top-level test checks at its end that
+every frame came out once or was counted once as a drop, per-port order,
+every touched stateful word, counter and meter against the model, the ECC
+counters and every TCP and UDP checksum with scapy. The scoreboard matches
+frames by a tag in their padding when a test can drop frames for buffer
+space. The results of `make test` on this RTL are those of the CI run below.
 
 ## Synthesis
 
@@ -168,122 +172,197 @@ and times it before placement at 1,667 ps, setup at the slow corner (WC) and
 hold at the fast corner (BC). Each distinct unit is synthesized once at the
 parameters its parent gives it, with the RAM wrappers mapped onto the fakeram
 macros. A unit that contains other units keeps them as black boxes and times
-them through the boundary models that OpenSTA writes at the end of their own
-runs, so a path that crosses a unit boundary is timed in the parent.
-`repair_design` buffers high-fanout nets before timing, and reset pins are not
-timed. Cells are counted before that buffering and without macros, and a
-parent's count includes its children. "Through" counts the combinational
+them through the boundary models of their own runs, the slow-corner model
+from a two-corner session and the fast-corner model from a session with the
+fast libraries alone. `repair_design` buffers high-fanout nets before timing,
+and reset pins are not timed. "Through" counts the combinational
 input-to-output arcs of the unit's boundary model.
 
-Every distinct unit was synthesized and timed at full size on the RTL of this
-landing. The units that it changed (`lgs_port_in`, `lgs_exact`,
-`lgs_action_mem`, `lgs_action`, `lgs_stage`, `lgs_deparse` and `lgs_top`)
-were run again, and the others keep the figures of their runs on the same
-RTL. `lgs_top`, whose own logic is 11 cells of wiring, times the paths
-between all units through their boundary models.
+On this RTL, `make synth` ran on these leaves of the parser:
+
+| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
+|---|---|---|---|---|---|
+| `lgs_parse_step` (use of the entry, loop-carried state) | 4,356 | 0 | 179.7 | 38.4 | 0 |
+
+`lgs_parse_key` (the key and compare leaf of an engine) was synthesized to
+38,365 cells, but its timing run had not finished at the landing.
+
+The parser's other leaves, the engine, the parse TCAM and `lgs_parse`, the
+changed stage, deparser and control units, and `lgs_top` were not
+synthesized on this RTL (see the known issues). The units whose RTL this
+landing left unchanged keep their figures from the previous RTL:
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
 |---|---|---|---|---|---|
 | `lgs_port_in` | 10,854 | 8 | 544 | 12 | 0 |
-| `lgs_ctrl` | 55,231 | 0 | 534 | 34 | 0 |
-| `lgs_parse_ctx` | 23,639 | 0 | 911 | 37 | 1 |
-| `lgs_parse_engine` (4 contexts) | 219,963 | 0 | 45 | 33 | 0 |
-| `lgs_parse_tcam` (128 entries, 8 lookups) | 691,023 | 0 | 220 | 42 | 249,984 |
-| `lgs_parse` (8 engines and the TCAM) | 2,785,255 | 0 | **-529** | 33 | 26 |
-| `lgs_xbar_slice` | 27,914 | 0 | 523 | 43 | 0 |
 | `lgs_xbar_crc` | 7,171 | 0 | 880 | 43 | 0 |
-| `lgs_xbar_hash` (8 slices and 2 CRC blocks) | 242,248 | 0 | 470 | 33 | 0 |
-| `lgs_exact` (depth 1,024) | 133,945 | 192 | 318 | 31 | 0 |
 | `lgs_tcam` (128 entries) | 96,931 | 0 | 668 | 35 | 0 |
-| `lgs_action_slot` | 9,182 | 0 | 690 | 33 | 0 |
-| `lgs_action_mem` | 155,484 | 228 | 342 | 30 | 0 |
-| `lgs_action` (32 slots and the memory) | 630,173 | 228 | 414 | 33 | 18,304 |
 | `lgs_salu` (depth 4,096) | 32,656 | 64 | 414 | 33 | 0 |
 | `lgs_cntmtr` | 41,721 | 44 | 189 | 27 | 0 |
-| `lgs_stage` | 1,225,993 | 670 | 409 | 24 | 0 |
-| `lgs_deparse` | 465,209 | 160 | 137 | 21 | 0 |
-| `lgs_top` (the default build) | 13,157,066 | 5,552 | 117 | 33 | 0 |
 
-Every unit meets 1,667 ps on its own except `lgs_parse`: the parse TCAM's
-read of the first matching entry (a tree of two-way selects over 128 entries)
-and the engine's use of that entry in the same cycle (length field, next
-cursor and lookahead positions) come to 2,196 ps, so the parser as a whole
-misses by 529 ps (total -24,145 ps). The through arcs of `lgs_parse_tcam` and
-`lgs_action` are paths inside `lgs_parse` and `lgs_stage`, which time them.
-The worst path of `lgs_top` runs from `lgs_ctrl` into `lgs_parse` (+117 ps).
+On the previous RTL `lgs_parse` missed 1,667 ps by 529 ps on the path from
+the parse TCAM's first-hit read to the engine's use of the entry in the same
+cycle, which the three-cycle step cuts at a register. The hold figures of a
+parent are now taken against fast-corner boundary models of its children: on
+`lgs_xbar_hash`, the worst hold through the slice outputs is +38.6 ps with
+these models against +83.2 ps with the models of the two-corner session,
+whose clock-to-output delays were close to the slow corner's.
+
+The leaves that the layout flow takes, with the parameters each is laid out
+at:
+
+| Unit | Leaves |
+|---|---|
+| `lgs_port_in` | itself |
+| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_extract`, `lgs_parse_place` and six `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
+| `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_slot`, `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
+| `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_inner`, `_csum`, `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
+| `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
+
+## Layout
+
+`make pnr` runs the stock flow on leaves, from `syn/config.mk` with
+`LAYOUT=1` and `syn/constraint.sdc`: a clock of 1,667 ps and, on every data
+port, input and output delays of 333 ps maximum and 50 ps (inputs) and 0 ps
+(outputs) minimum, with no timing exceptions. The arrays whose size is a
+parameter are laid out at the bottom of their range (`lgs_salu` at depth 256,
+`lgs_tcam` at 16 entries, `lgs_exact` at depth 256), and the others at full
+size. `syn/layout_report.py` reads the flow's reports into the table below
+and fails on a missing report or an unparsed line. The gate-level checks of
+`dv/gl` run an Icarus simulation of each laid-out leaf's netlist from unknown
+values through reset (every control output must be known from the first
+cycle after reset), and one top-level test with the netlists of laid-out
+leaves in place of their RTL.
+
+On this landing one leaf was laid out:
+
+| Leaf | Cells | Area (um2) | Util | WC setup WS / TNS (ps) | BC hold WS (ps) | WC hold WS (ps) | BC setup WS (ps) | DRC | Routed | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `lgs_xbar_crc` | 8,194 | 1,132 | 0.42 | 918.5 / 0 | 32.7 | 43.1 | 1,148.5 | 0 | 8,210 of 8,210 | met |
+
+In the Icarus check its netlist, which has data outputs only, gave known
+outputs after reset and one flush, and the synthesized netlist of `lgs_salu`
+(depth 256) left reset with its five control outputs known. The top-level test `tb_e2e.ecmp_program` passed on the two-stage
+build with the synthesized `lgs_xbar_crc` netlist in place of its RTL. The
+other leaves have not been laid out (see the known issues), so `make pnr` has
+not passed and release 1.0 is not declared.
 
 ## Known issues
 
-- `lgs_parse` misses 1,667 ps by 529 ps (`make synth`) on the path from the
-  parse TCAM's read of the first matching entry to the engine's step in the
-  same cycle. Two attempts were made: the shifter restructure of the engine,
-  and the registered lookahead positions, checksum span position and
-  entry-priority tree, which brought the engine alone from -243 ps to +45 ps.
-  Registering the entry read makes the step three cycles long, which with four
-  contexts per engine would cost throughput on short frames, and has not been
-  done.
-- Area goals missed after two attempts, with the best figures: `lgs_action`
-  630,173 cells against 500,000, whose largest parts are the 27 SECDED
-  decoders and encoders of the action RAMs and the operand reads of the 32
-  slots; the parse engine 219,963 cells against 120,000; `lgs_stage`
-  1,225,993 against 1,100,000. Several leaves are far above the 40,000 cells
-  that the layout flow takes unit by unit: `lgs_parse_tcam` (691,023, eight
-  lookups into 128 entries), `lgs_deparse` (465,209, not split into leaves),
-  `lgs_action_mem` (155,484), `lgs_exact` (133,945) and `lgs_parse_engine`'s
-  own logic (125,407).
-- Not every unit boundary is registered: `lgs_parse` has 26 combinational
-  arcs (the port descriptor pop and the admission outputs follow
-  `desc_valid_i`, `enable_i` and `epoch_i` in the same cycle), `lgs_action`
-  has 18,304 inside the stage (for example `color_i` to `phv_o`) and
-  `lgs_parse_ctx` has one inside the engine.
-- The fast-corner boundary models that `syn/timing.tcl` writes from its
-  two-corner session carry the slow-corner delays, so hold checks across a
-  child boundary are optimistic. Re-timed with models written from a
-  fast-corner session alone, every parent met hold (+12 ps to +33 ps) on an
-  earlier RTL. The flow has not been changed.
+- The parser's timing is not yet shown in `make synth` at full size on this
+  RTL. The three-cycle step removes the path that missed the clock by 529 ps
+  on the previous RTL (the first-hit read and the use of the entry in one
+  cycle) by registering the first-hit read, but only the leaves in the
+  synthesis table above were run. `lgs_parse_engine`, `lgs_parse_tcam`,
+  `lgs_parse` and `lgs_top` were not synthesized on this RTL.
+- Synthesis was not run on the changed stage, deparser and control units
+  (`lgs_action_copy`, `lgs_action_mem`, `lgs_action`, `lgs_stage_out`,
+  `lgs_stage`, `lgs_xbar_slice`, `lgs_xbar_hash`, `lgs_exact`, the 13
+  deparser leaves, `lgs_deparse`, `lgs_ctrl_host`, `lgs_ctrl_engine`,
+  `lgs_ctrl`), so their cell counts, slack and through counts on this RTL are
+  unmeasured. From Yosys generic gate counts, `lgs_deparse_lane`'s own logic
+  (about 41,000 cells) and `lgs_deparse_ipv4` (about 38,000) may sit at or
+  above the 40,000 cells of a layout leaf, and `lgs_action_copy` is estimated
+  near 40,000. Some leaf outputs pass one level of logic after their flop
+  (`word_o` of `lgs_action_mem`, `color_o` of `lgs_cntmtr`, `ecc_evt_o` of
+  `lgs_exact`, `image_o` of `lgs_deparse_inner` and `lgs_deparse_csum`),
+  which adds to a path but is no input-to-output arc.
+- The first-hit read leaf `lgs_parse_hit` takes all 128 entry actions as
+  about 29,000 input pins, which may not be placeable as a leaf even under
+  40,000 cells.
+- With budget frames at 85% of the step capacity, 8-step frames wait up to
+  15 cycles for a step slot of the engine chosen at admission: 51 cycles from
+  pop to step slot against the 44 of the latency budget (parse unit test
+  `test_latency_beside_budget_frames`, listed in `dv/known_failures.txt`).
+- The context count of six per engine was chosen from the parse unit tests
+  (one slot per cycle with 2,400 back-to-back 8-step frames). At eight stages on this RTL, 10,000 back-to-back 64-byte frames on four ports came out in 10,005 cycles with zero drops. The malformed and budget cases, which also bear on the count, were not run again on this RTL.
+- The commit pause: on the previous RTL a commit under line-rate traffic
+  paused admission for 261 cycles, because admission waited out the 258-cycle
+  action copy, where the architecture bounds the pause by the parse time of
+  the longest frame in flight (`tb_targets.latency_commit`, `make targets`;
+  3,200 of 3,200 frames out, 167 to 440 cycles of latency). The parser now
+  states its pause bound (337 cycles with frames of up to 32 steps, every
+  window word granted within 10 cycles) and resumes admission after the epoch
+  switch. The top-level commit case was not run again on this RTL.
+- Budget frames beside line-rate traffic: on the previous RTL, 8-step frames
+  of three ports took up to 567 cycles from EOP to first beat while the fourth
+  port sent budget frames back to back, and up to 262 cycles with one budget
+  frame every 32 cycles (`tb_targets.latency_budget_neighbour` and
+  `latency_budget_neighbour_paced`), against 176 to 187 without them.
+  Admission is fair by frames, not by steps. Dispatch now places a frame in the engine with the fewest started or waiting contexts, but these cases were not run again on this RTL.
 - With 10% budget-exhausting frames among back-to-back 64-byte frames on four
-  ports (`tb_targets.line_rate_budget`), the ports drop good frames for
-  buffer space: at eight stages 1,682 frames are dropped and 7,463 of 8,980
-  good frames come out, 0.635 of the offered good rate against the bound of
-  0.694 in the design review (DR11). A budget frame holds its parse context
-  for at least 64 cycles, and the frames of its port behind it wait in their
-  contexts for per-port order, so the 16 contexts of a port, not the steps,
-  limit throughput. No lane is out of order, but from the first buffer drops
-  on the scoreboard reports mismatched frames on port 3 (50, where it stops
-  recording), which have not been analysed.
-- At twelve stages the EOP-to-first-beat latency is 230 to 233 cycles. The
-  200-cycle limit is required of the eight-stage default build only.
+  ports (`tb_targets.line_rate_budget`), the ports drop good frames for buffer
+  space. The scoreboard now matches every frame by a tag in its padding and
+  counts buffer drops exactly. On the previous RTL no frame came out corrupted
+  or out of order (the earlier mismatches on port 3 were the scoreboard's,
+  which matched dropped 64-byte frames by length), 7,463 of 8,980 good frames
+  came out and 1,517 were dropped, 0.635 of the offered good rate against the
+  design review's bound of 0.766 (each budget frame may cost three more
+  8-step parse times). The case was not run again on this RTL.
+- The malformed-traffic target was measured with parse-level faults on the
+  previous RTL only (`tb_perr.malformed_line_rate`, `make targets`). Its figures are in the results table.
+- Under the continue policy a frame is an ordinary packet for the stages, as
+  the architecture states, so the top-level policy tests expect continued
+  frames to update the state of their flow, and only dropped and punted
+  frames to leave it unchanged.
+- The layout flow has run on one leaf only. `lgs_xbar_crc` met every target.
+  `lgs_port_in` stopped in clock tree synthesis (`RSZ-0060`, the maximum
+  buffer count of the hold repair reached) and `lgs_action_slot` in pin
+  placement (3,784 pins against 2,212 positions on the die perimeter at 40%
+  utilization), both with the flow set-up as it is. The layouts of `lgs_salu` at depth 256 and `lgs_tcam` at 16 entries were stopped in detailed routing, unfinished. `make pnr`
+  has not been run end to end, the gate-level top-level test has run with the
+  synthesized (not the laid-out) `lgs_xbar_crc` netlist only, and release 1.0
+  is not declared.
+- The gate-level reset check picks control outputs by name (valid, ready,
+  allow, done, busy, hit, write and event valid bits) and does not check
+  status or data outputs. Icarus runs it without delays.
+- `make formal` has no proof yet of hitless insertion or of the lane credits.
+  The parser output arbiter is proved to a bound of 10 cycles at 32 contexts
+  (an unbounded attempt with abc pdr did not finish), and not yet at 48.
+  The stateful forwarding proof takes about 13 minutes.
+- The surviving mutants M22, M26 and M28 are still proved equivalent with
+  SymbiYosys miters (k-induction), not with eqy or mcy. eqy's partitioning of
+  the stateful array gave about 2,000 partitions and, merged into one, a SAT
+  problem that did not finish; eqy starts each partition from any state, so
+  it cannot use the valid-qualified comparison (M22) or the argument-buffer
+  invariant (M28) that the miters rest on.
+- `make coverage` is new and has not yet passed on this RTL. On a partial run
+  of the unit tests alone, before the integration, lines were at 97.8% and
+  branches at 99.6% and 54 of the 88 cover points were hit, the others having
+  no data because their runs had not finished. Line, branch and cover point
+  figures of a full `make test` on this RTL were not known at the landing. The
+  exclusions (case items of functions that return, which Verilator 5.052 never
+  counts, and constant functions run only at elaboration) are listed in
+  `dv/coverage/exclusions.txt`. Inside a hierarchical top-level build the
+  cover points of the stage are not bound, so they are measured by the stage
+  unit tests only. Coverage instrumentation makes the C++ of the top-level
+  builds slow to compile (over 20 minutes for the two-stage build on a loaded
+  machine).
+- At twelve stages the EOP-to-first-beat latency was 230 to 233 cycles on
+  the previous RTL. The 200-cycle limit is required of the eight-stage
+  default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
-  stateful result is merged in that cycle.
+  stateful result is merged in that cycle. The deparser writes its header row
+  12 cycles after the slot, one cycle more than on the previous RTL.
 - The window fetch of the parser is given a buffer bank only when neither the
-  ingress write nor the expected payload read of the egress lane takes it. While
-  a port writes and its egress lane reads a long frame in every cycle, the
-  fetch of that port waits. At line rate with 64-byte frames it took 1% more
-  cycles than with the alternating schedule it replaced (port unit test).
+  ingress write nor the expected payload read of the egress lane takes it, so
+  while a port writes and its egress lane reads a long frame in every cycle,
+  the fetch of that port waits. The commit pause bound inherits this wait.
 - The exact table's stash is eight entries of flops without ECC, as the
   architecture places it, so an upset in a stash entry is neither detected nor
-  corrected. `lgs_exact_engine.sv` has 735 lines and has not been split.
-- The reference model's scrub slots read all three action copies also while
-  a commit loads a bank, which the block skips, so the top-level tests compare
-  ECC counts with the model only for scrub slots outside a commit.
-- The three surviving mutants (M22, M26 and M28) are proved equivalent with
-  SymbiYosys miters (k-induction) rather than with eqy or mcy. The M26 proof
-  assumes the header length bound that the frame builder asserts, and the M22
-  proof compares the stateful output value only while its valid is asserted
-  (`dv/mutants/proved.txt`).
-- The one-hot AND-OR select by bit column is still written three times
-  (`lgs_action_pick`, `lgs_action_merge`, `lgs_xbar_slice`).
-- `.ci/run` passed in 59 minutes on this RTL (commit `5f1fef7`; the later
-  commits change the proof harnesses, the checker bind files, their unit test
-  lists, a comment in `dv/sim.py`, the documents and, in `lgs_exact_engine`,
-  one placement step shared by inserts and drains, after which `make formal`,
-  the common, control, exact and stage unit tests and the engine's mutant rows
-  were run again and passed): lint 25 minutes alone, then
-  test 13, elab 3, formal 3 and mutants 21 minutes side by side, against the
-  aim of ten minutes. Verilator's lint of the default and the largest build
-  takes about 15 and 22 GB, so it cannot run beside the other targets on a
-  24 GB machine, and hierarchical verilation does not reduce a lint run.
-- Two package functions are used by no unit (`lgs_image_byte` in `lgs_pkg`
-  and `lgs_cnt_read` in `lgs_stage_pkg`).
-- The coverage target and `make pnr` are not built yet.
+  corrected.
+- The area goals of the architecture were missed after two attempts, with the
+  best figures from the previous RTL: `lgs_action` 630,173 cells against
+  500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
+  against 1,100,000.
+- `lgs_deparse_inner` and `lgs_deparse_csum` are near copies (the inner and
+  the outer L4 checksum step) and could be one module instantiated twice.
+  The four deparser lanes differ only in their `LANE` parameter, which the
+  parent's black box of `lgs_deparse_lane` does not tell apart.
+- The CI time on a 2-core machine has not been measured. `.ci/run` on this RTL (before the last parse unit test case was added) was
+  started on 8 cores beside other builds. At the landing it had passed lint
+  (658 s, at most 1.8 GB a run), elab (824 s) and formal (882 s, 19 of 19
+  proofs), every unit testbench and the first 33 top-level cases with no
+  failure, and had not reached coverage and mutants. Its total time is
+  therefore not known, and it is likely above the aim of half an hour.
