@@ -363,7 +363,7 @@ not passed and release 1.0 is not declared.
 - The CI time on a 2-core machine has not been measured. `.ci/run` on this RTL (before the last parse unit test case was added) was
   started on 8 cores beside other builds. At the landing it had passed lint
   (658 s, at most 1.8 GB a run), elab (824 s) and formal (882 s, 19 of 19
-  proofs), and was still running `make test`, with no failure among the
-  unit results reported so far and the first 33 top-level cases. It had not
-  reached coverage and mutants. Its total time is
+  proofs), and was still running `make test`: the 109 unit and model items
+  had passed (in 70 minutes on the loaded machine) and the first 46
+  top-level cases had passed. It had not reached coverage and mutants. Its total time is
   therefore not known, and it is likely above the aim of half an hour.
