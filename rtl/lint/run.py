@@ -29,6 +29,10 @@ BUILDS = [
     {"NUM_STAGES": 12, "EXACT_DEPTH": 4096, "TCAM_ENTRIES": 256, "SALU_DEPTH": 16384},
 ]
 
+# Parts of a unit that no build parameter reaches are linted once on their own, and the unit
+# at each of its parameter sets over port stubs of them.
+PARTS = {"lgs_stage": ["lgs_xbar_hash"], "lgs_parse": ["lgs_parse_engine", "lgs_parse_tcam"]}
+
 # a unit this size takes Verilator about 3 GB; jobs are limited by the free memory
 MEMORY_PER_JOB = 3 << 30
 
@@ -86,6 +90,9 @@ def units():
             continue
         tops = [(m, s) for s in sources for m in module_names(s) if m == name]
         if tops:
+            for part in PARTS.get(name, []):
+                source = next(s for s in sources if part in module_names(s))
+                out.append((part, source, sources[:sources.index(source) + 1]))
             out.append((name, tops[0][1], sources))
             continue
         for source in sources:
@@ -135,7 +142,8 @@ def run(job):
     process.returncode = os.waitstatus_to_exitcode(status)
     seconds = time.monotonic() - start
     peak = usage.ru_maxrss / (1 << 20)
-    return label, process.returncode, seconds, peak, log
+    cpu = usage.ru_utime + usage.ru_stime
+    return label, process.returncode, seconds, cpu, peak, log
 
 
 def jobs_default():
@@ -170,12 +178,19 @@ def main():
                                  *values, *files]))
     if "verilator" in tools:
         lint = ["verilator", "--lint-only", "-Wall", include, str(LINT / "lgs.vlt")]
+        paths = {module: top for module, top, _ in unit_list}
         for module, top, sources in unit_list:
+            parts = PARTS.get(module, [])
+            stubs = [write_stub(paths[part], part, stub_dir) for part in parts]
+            sources = [s for s in sources if s not in {paths[part] for part in parts}] + stubs
+            # a part or a unit over stubs leaves some constants of its package unread
+            split = parts or any(module in names for names in PARTS.values())
+            waivers = [str(LINT / "lgs_stub.vlt")] if split else []
             for chosen in distinct_sets(parameters(top, module)):
                 values = [f"-G{k}={v}" for k, v in chosen.items()]
                 label = f"verilator {module} " + " ".join(f"{k}={v}" for k, v in chosen.items())
-                work.append((label.strip(), [*lint, *map(str, sources), "--top-module", module,
-                                             *values]))
+                work.append((label.strip(), [*lint, *waivers, *map(str, sources), "--top-module",
+                                             module, *values]))
         sources = top_sources(unit_list, stub_dir)
         for build in BUILDS:
             values = [f"-G{k}={v}" for k, v in build.items()]
@@ -188,9 +203,10 @@ def main():
     print(f"{len(work)} lint runs, {jobs} at a time")
     failed = 0
     with ThreadPoolExecutor(jobs) as pool:
-        for label, code, seconds, peak, log in pool.map(run, work):
+        for label, code, seconds, cpu, peak, log in pool.map(run, work):
             verdict = "ok" if code == 0 else "FAILED"
-            print(f"{label}: {verdict}, {seconds:.0f} s, {peak:.2f} GB peak", flush=True)
+            print(f"{label}: {verdict}, {seconds:.0f} s ({cpu:.0f} s CPU), {peak:.2f} GB peak",
+                  flush=True)
             if code:
                 failed += 1
                 print(log.read_text()[-4000:])
