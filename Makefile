@@ -22,11 +22,10 @@ lint:
 JOBS ?= 4
 PYTEST = $(PYTHON) -m pytest -q -p no:cacheprovider
 
-# top-level models of the per-landing tests
-TOP_BUILDS = top_s1 top_s2 top_small
+# The per-landing top-level tests run on the two-stage build, which is built
+# while the unit tests run, so no test process waits on a build.
+TOP_BUILDS = top_s2
 
-# The top-level models build side by side while the unit tests run, and their
-# tests start once all of them are built, so no test process waits on a build.
 # With COVERAGE=1 the builds carry coverage and every run writes its data for
 # make coverage.
 COVERAGE ?= 1

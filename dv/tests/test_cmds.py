@@ -7,4 +7,4 @@ TESTS = ["error_status_changes_nothing", "argument_poisoning", "command_fifo_ove
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_cmds(testcase):
-    run_top("tb_cmds", "top_s1", testcase=testcase)
+    run_top("tb_cmds", "top_s2", testcase=testcase)

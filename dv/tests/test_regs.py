@@ -7,4 +7,4 @@ TESTS = ["reset_sweep_and_first_access", "register_reset_values", "register_acce
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_regs(testcase):
-    run_top("tb_regs", "top_s1", testcase=testcase)
+    run_top("tb_regs", "top_s2", testcase=testcase)

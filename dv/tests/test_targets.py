@@ -4,7 +4,7 @@ from common import run_top
 LONG = pytest.mark.long
 
 
-@pytest.mark.parametrize("build", ["top_s1", pytest.param("top_s8", marks=LONG),
+@pytest.mark.parametrize("build", ["top_s2", pytest.param("top_s1", marks=LONG), pytest.param("top_s8", marks=LONG),
                                    pytest.param("top_s12", marks=LONG)])
 def test_latency(build):
     run_top("tb_targets", build, testcase="latency")
