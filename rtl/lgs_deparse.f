@@ -6,7 +6,6 @@ rtl/deparse/lgs_deparse_ipv4.sv
 rtl/deparse/lgs_deparse_l4.sv
 rtl/deparse/lgs_deparse_region.sv
 rtl/deparse/lgs_deparse_ipsum.sv
-rtl/deparse/lgs_deparse_inner.sv
 rtl/deparse/lgs_deparse_csum.sv
 rtl/deparse/lgs_deparse_gap.sv
 rtl/deparse/lgs_deparse_compact.sv

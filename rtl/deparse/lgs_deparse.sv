@@ -164,7 +164,9 @@ module lgs_deparse
       .sum_o  (inner_sum)
   );
 
-  lgs_deparse_inner u_inner (
+  lgs_deparse_csum #(
+      .LEVEL(CsumInner)
+  ) u_inner (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (inner_valid),
@@ -197,7 +199,9 @@ module lgs_deparse
       .sum_o  (outer_sum)
   );
 
-  lgs_deparse_csum u_csum (
+  lgs_deparse_csum #(
+      .LEVEL(CsumOuter)
+  ) u_outer (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .valid_i       (outer_valid),
@@ -206,6 +210,8 @@ module lgs_deparse
       .part_i        (outer_part),
       .region_valid_i(outer_sum_valid),
       .region_sum_i  (outer_sum),
+      .valid_o       (),
+      .csum_o        (),
       .image_o       (done_image)
   );
 
