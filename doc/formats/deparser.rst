@@ -196,7 +196,7 @@ frame and the traffic of the window fetch.
 =================================================  ========
 Path                                               Cycles
 =================================================  ========
-``slot_i`` to header row write                     11
+``slot_i`` to header row write                     12
 header row read to first egress beat, idle lane    4
-``slot_i`` to first egress beat, idle lane         16
+``slot_i`` to first egress beat, idle lane         17
 =================================================  ========
