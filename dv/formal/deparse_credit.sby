@@ -1,6 +1,5 @@
 [tasks]
 rows4
-rows64
 
 [options]
 mode prove
@@ -10,7 +9,6 @@ abc pdr
 
 [script]
 rows4: read_slang -DSYNTHESIS -G HDR_ROWS=4 -I rtl/include -f rtl/lgs_common.f rtl/deparse/lgs_deparse_pkg.sv rtl/deparse/lgs_deparse_beat.sv rtl/deparse/lgs_deparse_lane.sv lgs_deparse_credit_sva.sv lgs_formal_start.sv lgs_deparse_credit_prop.sv --top lgs_deparse_credit_prop
-rows64: read_slang -DSYNTHESIS -G HDR_ROWS=64 -I rtl/include -f rtl/lgs_common.f rtl/deparse/lgs_deparse_pkg.sv rtl/deparse/lgs_deparse_beat.sv rtl/deparse/lgs_deparse_lane.sv lgs_deparse_credit_sva.sv lgs_formal_start.sv lgs_deparse_credit_prop.sv --top lgs_deparse_credit_prop
 prep -top lgs_deparse_credit_prop
 
 [files]

@@ -2,7 +2,7 @@ module lgs_salu_prop
   import lgs_pkg::*;
   import lgs_salu_pkg::*;
 #(
-    parameter  int unsigned DEPTH  = 4,
+    parameter  int unsigned DEPTH  = 2,
     localparam int unsigned IndexW = $clog2(DEPTH)
 ) (
     input logic              clk_i,

@@ -5,13 +5,16 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "formal"
 TIMEOUT = int(os.environ.get("LGS_FORMAL_TIMEOUT", "1800"))
+JOBS = max(1, int(os.environ.get("LGS_FORMAL_JOBS", "0")) or os.cpu_count() or 1)
 
 
 def tasks(script):
@@ -36,34 +39,48 @@ def prove(script, task=None):
     WORK.mkdir(parents=True, exist_ok=True)
 
     # sby leaves its solvers behind when it is killed alone, so it runs in a
-    # session of its own and a time-out ends the whole group
+    # session of its own and a time-out ends the whole group. the processor
+    # time of the task is that of sby and every solver it has waited for.
     with workdir.with_suffix(".log").open("w") as log:
         proc = subprocess.Popen(command, cwd=HERE,
                                 stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            proc.wait(timeout=TIMEOUT)
-        except subprocess.TimeoutExpired:
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
             os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            return "TIMEOUT", time.monotonic() - start
+
+        timer = threading.Timer(TIMEOUT, expire)
+        timer.start()
+        _, wait_status, usage = os.wait4(proc.pid, 0)
+        timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(wait_status)
+    seconds = time.monotonic() - start
+    cpu = usage.ru_utime + usage.ru_stime
+    if expired.is_set():
+        return "TIMEOUT", seconds, cpu
     status = workdir / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
     if proc.returncode != 0 and verdict == "PASS":
         verdict = "ERROR"
-    return verdict, time.monotonic() - start
+    return verdict, seconds, cpu
 
 
 def main(names):
     jobs = [(script, task) for script in sorted(HERE.glob("*.sby"))
             if not names or script.stem in names
             for task in (tasks(script) or [None])]
-    passed = 0
-    for script, task in jobs:
-        verdict, seconds = prove(script, task)
-        passed += verdict == "PASS"
-        name = f"{script.stem} {task}" if task else script.stem
-        print(f"{name:<16} {verdict:<8} {seconds:7.1f} s", flush=True)
-    print(f"formal: {passed} of {len(jobs)} proofs passed")
+
+    # every task is one solver process, so the jobs count bounds the cores used
+    passed, total_cpu = 0, 0.0
+    with ThreadPoolExecutor(max_workers=JOBS) as pool:
+        results = pool.map(lambda job: prove(*job), jobs)
+        for (script, task), (verdict, seconds, cpu) in zip(jobs, results):
+            passed += verdict == "PASS"
+            total_cpu += cpu
+            name = f"{script.stem} {task}" if task else script.stem
+            print(f"{name:<20} {verdict:<8} {seconds:7.1f} s {cpu:7.1f} s cpu", flush=True)
+    print(f"formal: {passed} of {len(jobs)} proofs passed, {total_cpu:.1f} s cpu")
     return 0 if jobs and passed == len(jobs) else 1
 
 
