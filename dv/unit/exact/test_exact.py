@@ -24,6 +24,8 @@ SOURCES = [
     RTL / "lgs_exact_engine.sv",
     RTL / "lgs_exact_fix.sv",
     RTL / "lgs_exact.sv",
+    sim.ROOT / "dv" / "formal" / "lgs_exact_hitless_sva.sv",
+    sim.ROOT / "dv" / "formal" / "lgs_exact_bind.sv",
 ]
 
 
