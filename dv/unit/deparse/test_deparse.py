@@ -3,13 +3,17 @@ from pathlib import Path
 import sim
 
 HERE = Path(__file__).resolve().parent
+CREDIT_SVA = [
+    HERE.parents[1] / "formal" / "lgs_deparse_credit_sva.sv",
+    HERE.parents[1] / "formal" / "lgs_deparse_bind.sv",
+]
 
 
 def test_deparse():
     sim.run(
         toplevel="lgs_deparse_tb",
         filelists=["lgs_deparse.f"],
-        extra_sources=[HERE / "lgs_deparse_tb.sv"],
+        extra_sources=[HERE / "lgs_deparse_tb.sv", *CREDIT_SVA],
         test_module="tb_deparse",
         test_dir=HERE,
         build_name="deparse",
@@ -20,7 +24,7 @@ def test_deparse_twelve_stages():
     sim.run(
         toplevel="lgs_deparse_tb",
         filelists=["lgs_deparse.f"],
-        extra_sources=[HERE / "lgs_deparse_tb.sv"],
+        extra_sources=[HERE / "lgs_deparse_tb.sv", *CREDIT_SVA],
         test_module="tb_deparse",
         test_dir=HERE,
         build_name="deparse_12",
