@@ -9,3 +9,14 @@ bind lgs_parse_arbiter lgs_parse_arbiter_sva u_arbiter_sva (
     .release_port_i  (release_port_o),
     .ctrl_req_valid_i(ctrl_req_valid_i)
 );
+
+bind lgs_parse_dispatch lgs_parse_credit_sva #(
+    .CREDITS(Credits)
+) u_credit_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .admit_valid_i  (admit_valid_o),
+    .admit_port_i   (admit_o.port),
+    .credit_return_i(credit_return_i),
+    .credit_i       (credit_q)
+);

@@ -12,6 +12,7 @@ def test_parse():
         extra_sources=[
             HERE / "lgs_parse_tb.sv",
             HERE.parents[1] / "formal" / "lgs_parse_arbiter_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_credit_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
         ],
         test_module="tb_parse",
