@@ -5,7 +5,7 @@ Langouste-MAP is verified by cocotb testbenches on Verilator: one per unit
 under ``dv/unit`` and the top-level testbench ``lgs_tb`` under ``dv/tests``.
 Expected values come from the transaction-level model ``lgsmodel``, from scapy
 and from zlib. Coverage is measured on the runs of ``make test`` (the unit
-testbenches and the one- and two-stage top-level builds), so the checks and
+testbenches and the two-stage top-level build), so the checks and
 the coverage come from one simulation.
 
 Coverage model
