@@ -164,10 +164,10 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     runner, build_dir = build(toplevel, filelists, build_name, parameters=parameters,
                               extra_sources=extra_sources, private=private,
                               hierarchical=hierarchical)
-    results = build_dir / f"results_{test_module}_{testcase or 'all'}_{seed}.xml"
+    cases = "-".join(testcase) if isinstance(testcase, list) else testcase or "all"
+    results = build_dir / f"results_{test_module}_{cases}_{seed}.xml"
     if coverage_on():
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
-        cases = "-".join(testcase) if isinstance(testcase, list) else testcase or "all"
         data = COVERAGE_DATA / f"{build_name}.{test_module}.{cases}.{seed}.dat"
         plusargs = [*plusargs, f"+verilator+coverage+file+{data}"]
     # the runner exits when a test fails; the results file then says which

@@ -5,6 +5,8 @@ import cocotb
 import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
+from lgsmodel import phv as P
+from lgsmodel import stage as S
 from scapy.layers.inet import IP, UDP
 from scapy.layers.inet6 import IPv6
 from scapy.layers.l2 import Ether
@@ -24,6 +26,9 @@ from tests.cases import parse_budget, vxlan_checksums, vxlan_rewrite
 WATCHDOG = 600000
 # AXI4-Lite writes of one descriptor, with margin
 COMMIT_PUSH_CYCLES = 24
+# busy cycles of the stages' action word copy, and the cycles a slot spends in one stage
+LOAD_BUSY_CYCLES = 258
+STAGE_CYCLES = 16
 STAGES_BUILT = int(cocotb.plusargs.get("NUM_STAGES", 8))
 # exact key of setups.tcp_key_select in a frame of setups.tcp_frame_for_key
 TCP_KEY_BYTES = slice(26, 42)
@@ -219,6 +224,70 @@ async def commit_in_flight(dut):
         changes = sum(1 for a, b in zip(order, order[1:]) if a != b)
         assert changes <= 2, f"port {port}: the epoch bit changed {changes} times over two commits"
         assert 0 in order and 1 in order, f"port {port}: traffic did not span the first commit"
+
+
+def queue_program(fw, stages, base, step):
+    """Stage 0 sets the egress queue to base on a miss and every later stage adds step."""
+    for stage in range(stages):
+        opcode, value = (S.ALU_SET, base) if stage == 0 else (S.ALU_ADD, step)
+        fw.stage_policy(stage, default_action=setups.ACT_QUEUE9)
+        fw.action_word(stage, setups.ACT_QUEUE9, S.action_word(
+            [S.op(opcode, P.B(P.B_EGRESS_QUEUE), width=4, src=value)]))
+
+
+@cocotb.test()
+async def commit_behind_budget_frames(dut):
+    """A commit while budget frames fill the parser, so the switch finds old-epoch packets in the stages.
+
+    The parser copies its configuration only once its last old-epoch frame has left it, and
+    frames that wait for a step slot behind a 32-step frame keep it busy for about as long as
+    the stages take to copy their action words. Each stage changes the egress queue with both
+    epochs, so a packet that read one stage with each epoch leaves with a queue of neither.
+    """
+    e = Env(dut, WATCHDOG, seed=30)
+    await e.start()
+    stages = e.params["NUM_STAGES"]
+    await setups.load(e.lgs, parse_budget.program)
+    await e.lgs.wait_commit_done()
+    await setups.load(e.lgs, queue_program, stages, 3, 1)
+    assert await e.lgs.commit() == 2
+    await e.lgs.wait_commit_done()
+    await setups.load(e.lgs, queue_program, stages, 5, 2)
+    expected = {0: 3 + (stages - 1), 1: 5 + 2 * (stages - 1)}
+
+    rng = random.Random(30)
+    maker = FrameMaker(30)
+    budget_frames = [frame for frame, _ in parse_budget.CASES.values()]
+    for i in range(48):
+        for port in PORTS:
+            frame = maker.make(rng.choice(KINDS)) if i % 6 == 5 else rng.choice(budget_frames)
+            e.sources[port].send(mac.good(frame), gap=rng.randrange(2))
+    sent = 48 * len(PORTS)
+    await e.harness.cycles(150)
+    commit_start = e.harness.cycle
+    assert await e.lgs.commit() == 3
+    answered = e.harness.cycle
+    await e.finish()
+
+    packets = [slot for slot in e.monitor.slots if slot.kind == SLOT_PKT]
+    last_old = max(slot.cycle for slot in packets if slot.epoch == 0)
+    first_new = min(slot.cycle for slot in packets if slot.epoch == 1)
+    dut._log.info("commit written in cycle %d and answered in cycle %d, last old-epoch slot in cycle %d, "
+                  "first new-epoch slot in cycle %d", commit_start, answered, last_old, first_new)
+    assert last_old > commit_start + LOAD_BUSY_CYCLES - STAGE_CYCLES * stages, \
+        "the parser drained before the stages copied their action words, so no packet was in flight at the switch"
+    assert sum(e.scoreboard.received) == sent, f"received {e.scoreboard.received} of {sent} frames"
+
+    # a packet's queue names exactly one epoch, the one it was admitted with
+    epochs = {(slot.port, slot.ts_ingress): slot.epoch for slot in packets}
+    seen = {0: 0, 1: 0}
+    for sink in e.sinks:
+        for frame in sink.frames:
+            epoch = epochs[(frame.user["ingress_port"], frame.user["ts_ingress"])]
+            assert frame.user["queue"] == expected[epoch], \
+                f"lane {sink.lane}: queue {frame.user['queue']} on an epoch bit {epoch} packet"
+            seen[epoch] += 1
+    assert all(seen.values()), f"egress frames per epoch bit {seen}"
 
 
 @cocotb.test()

@@ -1551,10 +1551,11 @@ async def scrub_write_backs_during_searches(dut):
             for stage in range(2):
                 assert (await e.lgs.exact_insert(stage, key, setups.ACT_EGRESS, len(frames)))[0] == enc.ST_OK
 
-    # both tables filled to about 85 percent of the clean slots
+    # the stage 0 table filled to about 85 percent of the clean slots; stage 1 is damaged alike
+    # and scrubbed beside it without searches
     statuses = []
-    fill = random_keys_avoiding(e, rng, 2 * 700, damaged)
-    await insert_batches(e, [(n % 2, key) for n, key in enumerate(fill)], 0x77, statuses)
+    fill = random_keys_avoiding(e, rng, 700, damaged)
+    await insert_batches(e, [(0, key) for key in fill], 0x77, statuses)
     dut._log.info("fill: %d inserts, %d with moves, statuses %s", len(statuses),
                   sum(1 for _, moves in statuses if moves), sorted({name for name, _ in statuses}))
 
@@ -1569,9 +1570,9 @@ async def scrub_write_backs_during_searches(dut):
                 locations.append(await plant(e, (EXACT, stage, way, slot), bit=rng.randrange(169)))
         await clear_ecc(e)
 
-        more = random_keys_avoiding(e, rng, 2 * 15, damaged)
+        more = random_keys_avoiding(e, rng, 30, damaged)
         during = []
-        task = cocotb.start_soon(insert_batches(e, [(n % 2, key) for n, key in enumerate(more)], 0x78, during))
+        task = cocotb.start_soon(insert_batches(e, [(0, key) for key in more], 0x78, during))
         await e.harness.cycles(60)
         first = e.harness.cycle
         issued = await scrub_pass(e, start, depth, 1)

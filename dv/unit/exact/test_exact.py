@@ -27,7 +27,12 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("depth", [256, 1024])
+# Every case runs at depth 256. Depth 1,024 runs the cases whose outcome depends on the
+# depth: the load of the first FULL, the refill after a stash drain and the sweep length.
+CASES = {256: None, 1024: ["fill_to_full", "stash_drains", "sweep_after_reset"]}
+
+
+@pytest.mark.parametrize("depth", CASES)
 def test_exact(depth, monkeypatch):
     monkeypatch.setenv("EXACT_DEPTH", str(depth))
     sim.run(
@@ -38,4 +43,5 @@ def test_exact(depth, monkeypatch):
         test_dir=HERE,
         build_name=f"exact_{depth}",
         parameters={"DEPTH": depth},
+        testcase=CASES[depth],
     )
