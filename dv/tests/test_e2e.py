@@ -7,7 +7,7 @@ TESTS = ["header_stacks", "exact_and_tcam", "register_back_to_back", "counter_cl
          "meter_classes_program", "vxlan_checksums_both_levels", "cuckoo_move_lookups",
          "parse_budget_edges", "keep_zero_tlast", "vxlan_checksum_rewrites"]
 # the switch must find packets in the stages, which the two-stage build gives
-TWO_STAGE_TESTS = ["commit_behind_budget_frames"]
+TWO_STAGE_TESTS = ["commit_with_packets_in_stages"]
 # The stash drain case measures the insert time of the requirements at up to a full table. The
 # stash behaviour is tested per landing by the exact unit cases stash_keys and stash_drains and
 # the lookups at a move by cuckoo_move_lookups.
