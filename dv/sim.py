@@ -6,6 +6,7 @@ import os
 from xml.etree import ElementTree
 from pathlib import Path
 
+import cocotb_tools.config
 import cocotb_tools.runner as runner_module
 from cocotb_tools.runner import Verilator, get_results
 
@@ -42,11 +43,35 @@ def coverage_on():
     return os.environ.get("LGS_COVERAGE", "0") == "1"
 
 
+# cocotb's main runs the final blocks before it writes the coverage data. The final block of a
+# hierarchical block deletes that block's model, so the data of the separately verilated stage
+# would be read from freed memory, which gives wrong counts or a crash at exit. Coverage builds
+# therefore use a copy of the main that writes the data first.
+MAIN_FINAL = "    top->final();\n\n    wrap_up();\n"
+MAIN_WRITE_FIRST = "    wrap_up();\n\n    top->final();\n"
+
+
+def coverage_main(build_dir):
+    """cocotb's Verilator main with the coverage data written ahead of the final blocks."""
+    source = Path(cocotb_tools.config.share_dir) / "lib" / "verilator" / "verilator.cpp"
+    text = source.read_text()
+    assert text.count(MAIN_FINAL) == 1, f"{source}: final and coverage write not found in the expected order"
+    main = Path(build_dir) / "verilator_main.cpp"
+    text = text.replace(MAIN_FINAL, MAIN_WRITE_FIRST)
+    if not main.exists() or main.read_text() != text:
+        main.write_text(text)
+    return main
+
+
 class _Verilator(Verilator):
     """cocotb's Verilator runner, with the optimization levels given to make."""
 
     def _build_command(self):
         cmds = super()._build_command()
+        if coverage_on():
+            cocotb_main = str(Path(cocotb_tools.config.share_dir) / "lib" / "verilator" / "verilator.cpp")
+            assert cmds[0].count(cocotb_main) == 1, "cocotb's Verilator main not in the build command"
+            cmds[0] = [str(coverage_main(self.build_dir)) if arg == cocotb_main else arg for arg in cmds[0]]
         cmds[-1] = [*cmds[-1], *MAKE_VARS]
         return cmds
 
@@ -122,7 +147,7 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
 
     # one build per source state; parallel test processes share it
     digest = hashlib.sha256(repr((toplevel, sorted((parameters or {}).items()), build_args,
-                                  MAKE_VARS)).encode())
+                                  MAKE_VARS, coverage_on() and MAIN_WRITE_FIRST)).encode())
     for source in sources + sorted((RTL / "include").glob("*")):
         digest.update(Path(source).read_bytes())
     stamp = build_dir / "build.stamp"

@@ -29,9 +29,8 @@ COMMIT_PUSH_CYCLES = 24
 # busy cycles of the stages' action word copy, and the cycles a slot spends in one stage
 LOAD_BUSY_CYCLES = 258
 STAGE_CYCLES = 16
-# frames of the commit case with packets in the stages
-LONG_FRAME = 9000
-SHORT_BEHIND = 16
+# traffic cycles before the commit of the case with packets in the stages
+COMMIT_AFTER = 250
 STAGES_BUILT = int(cocotb.plusargs.get("NUM_STAGES", 8))
 # exact key of setups.tcp_key_select in a frame of setups.tcp_frame_for_key
 TCP_KEY_BYTES = slice(26, 42)
@@ -243,40 +242,41 @@ async def commit_with_packets_in_stages(dut):
     """A commit whose epoch switch finds old-epoch packets in the stages; no frame is lost and
     every frame is processed by one epoch from the parser to the egress.
 
-    The switch waits for the parser to drain. Short frames behind two long frames on every port
-    wait for their window while the port's buffer is written and its egress lane reads a long
-    frame in every cycle, so they leave the parser after the stages have copied their action
-    words and are in the stages at the switch. Each stage changes the egress queue with both
-    epochs, so a packet that read one stage with each epoch leaves with a queue of neither.
+    The switch waits for the action word copy and for the parser to drain. Frames of 31 and 32
+    steps on every port fill every step slot and wait behind each other, so the parser is still
+    sending old-epoch packets into the stages near the end of the copy. Each stage changes the
+    egress queue with both epochs, so a packet that read one stage with each epoch leaves with a
+    queue of neither.
     """
     e = Env(dut, WATCHDOG, seed=30)
     await e.start()
     stages = e.params["NUM_STAGES"]
-    await setups.load(e.lgs, setups.parse_graph)
+    await setups.load(e.lgs, parse_budget.program)
+    await e.lgs.wait_commit_done()
     await setups.load(e.lgs, queue_program, stages, 3, 1)
-    assert await e.lgs.commit() == 1
+    assert await e.lgs.commit() == 2
     await e.lgs.wait_commit_done()
     await setups.load(e.lgs, queue_program, stages, 5, 2)
-    expected = {1: 3 + (stages - 1), 0: 5 + 2 * (stages - 1)}
+    expected = {0: 3 + (stages - 1), 1: 5 + 2 * (stages - 1)}
 
+    rng = random.Random(30)
     maker = FrameMaker(30)
-    for port in PORTS:
-        frames = [maker.sized(LONG_FRAME) for _ in range(2)] + [maker.sized(64) for _ in range(SHORT_BEHIND)]
-        frames += [maker.sized(LONG_FRAME) for _ in range(2)]
-        for frame in frames:
+    budget_frames = [frame for frame, _ in parse_budget.CASES.values()]
+    for i in range(40):
+        for port in PORTS:
+            frame = maker.make(rng.choice(KINDS)) if i % 8 == 7 else rng.choice(budget_frames)
             e.sources[port].send(mac.good(frame))
-    sent = len(PORTS) * (SHORT_BEHIND + 4)
+    sent = 40 * len(PORTS)
 
-    # the commit goes in once the short frames are in the buffers
-    while min(len(source.eop_cycles) for source in e.sources) < 2 + SHORT_BEHIND:
-        await e.harness.cycles(1)
+    # the commit goes in once every step slot holds a frame and another waits behind it
+    await e.harness.cycles(COMMIT_AFTER)
     commit_start = e.harness.cycle
-    assert await e.lgs.commit() == 2
+    assert await e.lgs.commit() == 3
     await e.finish()
 
     packets = [slot for slot in e.monitor.slots if slot.kind == SLOT_PKT]
-    last_old = max(slot.cycle for slot in packets if slot.epoch == 1)
-    first_new = min(slot.cycle for slot in packets if slot.epoch == 0)
+    last_old = max(slot.cycle for slot in packets if slot.epoch == 0)
+    first_new = min(slot.cycle for slot in packets if slot.epoch == 1)
     dut._log.info("commit written in cycle %d, last old-epoch slot in cycle %d, first new-epoch slot in "
                   "cycle %d", commit_start, last_old, first_new)
     assert last_old > commit_start + LOAD_BUSY_CYCLES - STAGE_CYCLES * stages, \
