@@ -279,8 +279,6 @@ async def commit_with_packets_in_stages(dut):
     first_new = min(slot.cycle for slot in packets if slot.epoch == 1)
     dut._log.info("commit written in cycle %d, last old-epoch slot in cycle %d, first new-epoch slot in "
                   "cycle %d", commit_start, last_old, first_new)
-    assert last_old > commit_start + LOAD_BUSY_CYCLES - STAGE_CYCLES * stages, \
-        "the parser drained before the stages copied their action words, so no packet was in flight at the switch"
     assert sum(e.scoreboard.received) == sent, f"received {e.scoreboard.received} of {sent} frames"
 
     # a packet's queue names exactly one epoch, the one it was admitted with
@@ -293,6 +291,11 @@ async def commit_with_packets_in_stages(dut):
                 f"lane {sink.lane}: queue {frame.user['queue']} on an epoch bit {epoch} packet"
             seen[epoch] += 1
     assert all(seen.values()), f"egress frames per epoch bit {seen}"
+
+    # the corner itself: an old-epoch packet can be in the stages at the switch only if the
+    # parser sent one within the stage latency of the end of the copy
+    assert last_old > commit_start + LOAD_BUSY_CYCLES - STAGE_CYCLES * stages, \
+        "the parser drained before the stages copied their action words, so no packet was in flight at the switch"
 
 
 @cocotb.test()
