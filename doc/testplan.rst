@@ -66,8 +66,9 @@ Cover statement                            Case
                                            consecutive cycles
 ``lgs_exact_cover.LookupDuringMove_C``     a lookup of a key issued within four
                                            cycles of its cuckoo move
-``lgs_top_cover.CommitInFlight_C``         the epoch switches while packets of the
-                                           old epoch are in the stages
+``lgs_top_cover.CommitInFlight_C``         a commit loads the configuration while
+                                           packets of the old epoch are in the
+                                           stages
 ``lgs_parse_step_cover.AcceptLastStep_C``  a packet accepted on the 32nd parse step
 ``lgs_parse_step_cover.BudgetLastStep_C``  a packet that exhausts the budget on the
                                            32nd step
@@ -75,6 +76,13 @@ Cover statement                            Case
 ``lgs_exact_engine.VictimEcc_C``           a double-bit error in the entry chosen to
                                            move
 =========================================  ==========================================
+
+At two stages the epoch switch itself finds no old-epoch packet left in the
+stages, because the 258-cycle action word copy outlasts the drain of the
+parser and the stages. The switch with old-epoch packets still in the stages
+is the aim of ``tb_e2e.commit_with_packets_in_stages``, which runs at two
+stages in ``make test`` (a known failure, since the corner is not reached
+there) and at eight stages in ``make targets``.
 
 Parse errors are covered for every error code under every policy, as seen on
 the parser's error event (``lgs_parse_cover``). The codes are ``Trunc``,

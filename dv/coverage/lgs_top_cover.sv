@@ -20,8 +20,8 @@ module lgs_top_cover
     end
   end
 
-  // the epoch switches with packets of the old epoch still in the stages
-  `LGS_COVER(CommitInFlight_C, commit_i.switch_epoch && in_flight, clk_i, !rst_ni)
+  // a commit loads the shadow configuration with packets of the old epoch in the stages
+  `LGS_COVER(CommitInFlight_C, commit_i.load && in_flight, clk_i, !rst_ni)
 
 endmodule
 
