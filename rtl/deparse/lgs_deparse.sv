@@ -210,8 +210,11 @@ module lgs_deparse
       .part_i        (outer_part),
       .region_valid_i(outer_sum_valid),
       .region_sum_i  (outer_sum),
+      // the outer step ends the chain, so nothing reads its record
+      /* verilator lint_off PINCONNECTEMPTY */
       .valid_o       (),
       .csum_o        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .image_o       (done_image)
   );
 
