@@ -363,6 +363,8 @@ when all of the following hold:
 * its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
 * the port holds fewer contexts than its share,
+* fewer than 12 frames of the port are being parsed (admitted and without
+  their last step), counted as in the cycle before,
 * an engine can take a frame (see below),
 * it had no frame popped in the two cycles before.
 
@@ -379,7 +381,14 @@ or waiting to start (taken and not yet finished), the lower engine on a tie.
 An engine can take a frame when it has a free context and fewer than six such
 contexts, which is one frame in progress and one waiting for each of its
 three step slots. A frame that waits in the reorder for the older frames of
-its port no longer counts.
+its port no longer counts, and neither does a frame that has taken six steps,
+because within two more steps it ends or yields its step slot (see `Capacity
+and latency`_). The count lags the steps by one cycle.
+
+The limit of 12 frames being parsed per port is a quarter of the contexts. It
+keeps a port whose frames run long, such as a port of budget-exhausting
+frames, from holding the contexts that the frames of the other ports need
+while they are parsed. The port's share limits the contexts held in all.
 
 The window is fetched over the port's fetch interface as buffer words
 ``buf_ptr`` to ``buf_ptr + ceil(LIMIT / 64) - 1`` (modulo 512), in that
@@ -422,13 +431,15 @@ first frame parsed with the new configuration carries the new epoch bit.
 Configuration beats may arrive at any time and change the shadow copy only.
 
 The pause lasts as long as the slowest frame in flight at the load. Such a
-frame waits for its window, for at most one frame in its step slot (96 cycles
-for 32 steps) and for its own steps (96 cycles), then takes 9 cycles for the
-extract pipeline and the output arbiter, and its slot leaves after those of
-the older frames of its port, one every two cycles at worst for 48 contexts.
-With every window word granted within 10 cycles of its request, the pause is
-therefore at most 40 + 96 + 96 + 9 + 96 = 337 cycles from the load pulse to
-the deassertion of ``commit_busy_o``. With frames of at most eight steps it is
+frame waits for its window. Because no frame is admitted during the pause, its
+engine then holds at most six frames of up to 32 steps, and since the engine
+takes a step in every cycle in which one of them is ready, all of them end
+within 192 cycles. The frame then takes 9 cycles for the extract pipeline and
+the output arbiter, and its slot leaves after those of the older frames of
+its port, one every two cycles at worst for 48 contexts. With every window
+word granted within 10 cycles of its request, the pause is therefore at most
+40 + 192 + 9 + 96 = 337 cycles from the load pulse to the deassertion of
+``commit_busy_o``. With frames of at most eight steps it is
 far shorter, because no frame holds a step slot for more than 24 cycles.
 
 Capacity and latency
@@ -447,12 +458,24 @@ An engine interleaves the steps of three frames, one in each cycle of the
 step, so it completes one step per cycle whenever three of its contexts are
 ready. The context of a key cycle is chosen in the cycle before, among the
 ready contexts that are not in the key or the read cycle and not in the use
-cycle with their last step. Frames that have started go first, so a new frame
-takes a step slot only when a frame in progress has ended. The eight engines
-give eight steps per cycle, so frames of eight steps can be parsed at one per
-cycle, and a frame that runs to the 32-step budget costs the parse time of
-four such frames and holds its step slot for 96 cycles. A frame placed in an
-engine whose three step slots are busy waits for the first of them to end.
+cycle with their last step. The choice goes by class, and round-robin over
+the contexts within a class:
+
+#. frames that have started and taken fewer than eight steps,
+#. frames that have not started,
+#. frames that have taken eight steps or more.
+
+A new frame therefore takes a step slot only when a frame of fewer than eight
+steps has ended or when the slot is held by a frame past its eighth step, and
+a frame of at most eight steps never waits for a longer one. A frame that runs
+to the 32-step budget takes its steps after its eighth only in cycles that
+shorter frames leave unused. A new frame of at most eight steps thus waits
+only for frames of its engine that have taken fewer than eight steps, and in
+the engine chosen for it at most five frames of fewer than six steps are
+started or waiting. The eight engines give eight steps
+per cycle, so frames of eight steps can be parsed at one per cycle, and a
+frame that runs to the 32-step budget costs the parse time of four such
+frames.
 The run and field extracts, the address sums and the placement into the PHV
 follow in a pipeline of four more cycles that does not hold up the next step.
 After the output arbiter, the region sums of both checksum levels take
@@ -475,7 +498,8 @@ Lone 64-byte frame of 8 steps                    36 cycles, pop to ``slot_o``
 Same run, engine steps                           8.000 steps per cycle
 Same run, latency                                36 cycles for every frame
 1,600 such frames, steps of each engine          1.000 per cycle
-8-step frames of three ports at line rate,       36 to 51 cycles, mean 38.6
+8-step frames of three ports at line rate,       36 to 41 cycles, mean 36.9
 one budget frame every 40 cycles on the fourth
-Same traffic, four commits                       pauses of 45 to 120 cycles
+Same traffic, four commits                       pauses of 71 to 114 cycles
+Same, budget frames back to back on the fourth   36 to 55 cycles, mean 37.9
 ===============================================  ============================

@@ -74,15 +74,17 @@ module lgs_parse
   );
 
   // admission
-  logic                           admit_valid;
-  logic             [   TagW-1:0] admit_tag;
-  logic             [EngineW-1:0] admit_engine;
-  logic             [ LocalW-1:0] admit_local;
-  lgs_parse_admit_t               admit;
-  logic             [ NumCtx-1:0] ctx_active;
-  logic             [ NumCtx-1:0] ctx_done;
-  logic                           release_valid;
-  logic             [  PortW-1:0] release_port;
+  logic                                      admit_valid;
+  logic             [   TagW-1:0]            admit_tag;
+  logic             [EngineW-1:0]            admit_engine;
+  logic             [ LocalW-1:0]            admit_local;
+  lgs_parse_admit_t                          admit;
+  logic             [ NumCtx-1:0]            ctx_active;
+  logic             [ NumCtx-1:0]            ctx_done;
+  logic             [ NumCtx-1:0]            ctx_late;
+  logic             [ NumCtx-1:0][PortW-1:0] ctx_port;
+  logic                                      release_valid;
+  logic             [  PortW-1:0]            release_port;
 
   lgs_parse_dispatch #(
       .NUM_STAGES(NUM_STAGES)
@@ -102,6 +104,8 @@ module lgs_parse
       .share_i        (parse_global.share),
       .ctx_active_i   (ctx_active),
       .ctx_done_i     (ctx_done),
+      .ctx_late_i     (ctx_late),
+      .ctx_port_i     (ctx_port),
       .release_valid_i(release_valid),
       .release_port_i (release_port),
       .admit_valid_o  (admit_valid),
@@ -136,10 +140,9 @@ module lgs_parse
   );
 
   // engines
-  logic              [NumCtx-1:0][PortW-1:0] ctx_port;
-  logic              [NumCtx-1:0][ SeqW-1:0] ctx_seq;
-  lgs_parse_result_t [NumCtx-1:0]            ctx_result;
-  logic              [NumCtx-1:0]            ctx_free;
+  logic              [NumCtx-1:0][SeqW-1:0] ctx_seq;
+  lgs_parse_result_t [NumCtx-1:0]           ctx_result;
+  logic              [NumCtx-1:0]           ctx_free;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     lgs_parse_engine u_engine (
@@ -160,6 +163,7 @@ module lgs_parse
         .policy_i      (policy[e]),
         .active_o      (ctx_active[e*CtxPerEngine+:CtxPerEngine]),
         .done_o        (ctx_done[e*CtxPerEngine+:CtxPerEngine]),
+        .late_o        (ctx_late[e*CtxPerEngine+:CtxPerEngine]),
         .port_o        (ctx_port[e*CtxPerEngine+:CtxPerEngine]),
         .seq_o         (ctx_seq[e*CtxPerEngine+:CtxPerEngine]),
         .result_o      (ctx_result[e*CtxPerEngine+:CtxPerEngine]),

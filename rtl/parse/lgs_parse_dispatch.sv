@@ -24,6 +24,8 @@ module lgs_parse_dispatch
     input  logic             [NumPorts-1:0][ShareW-1:0] share_i,
     input  logic             [  NumCtx-1:0]             ctx_active_i,
     input  logic             [  NumCtx-1:0]             ctx_done_i,
+    input  logic             [  NumCtx-1:0]             ctx_late_i,
+    input  logic             [  NumCtx-1:0][ PortW-1:0] ctx_port_i,
     input  logic                                        release_valid_i,
     input  logic             [   PortW-1:0]             release_port_i,
     output logic                                        admit_valid_o,
@@ -109,7 +111,8 @@ module lgs_parse_dispatch
   assign copy_o        = (state_q == DispDrain) && empty;
 
   // engine choice: the fewest contexts started or waiting to start, among engines with a free
-  // context and fewer than two per step slot
+  // context and fewer than two per step slot. a frame that has taken LateSteps steps is not
+  // counted, because it gives up its step slot within two more steps, by ending or yielding
   logic [    NumCtx-1:0]              taken_ctx;
   logic [NumEngines-1:0][  LoadW-1:0] engine_load;
   logic [NumEngines-1:0]              engine_ok;
@@ -129,7 +132,8 @@ module lgs_parse_dispatch
       count = '0;
       spare = 1'b0;
       for (int l = 0; l < CtxPerEngine; l++) begin
-        count = count + LocalCountW'(taken_ctx[e*CtxPerEngine+l] && !ctx_done_i[e*CtxPerEngine+l]);
+        count = count + LocalCountW'(taken_ctx[e*CtxPerEngine+l] && !ctx_done_i[e*CtxPerEngine+l] &&
+                                     !ctx_late_i[e*CtxPerEngine+l]);
         spare |= !taken_ctx[e*CtxPerEngine+l];
       end
       engine_load[e] = (count > LocalCountW'(EngineLoadMax)) ? LoadW'(EngineLoadMax) : LoadW'(count);
@@ -160,6 +164,34 @@ module lgs_parse_dispatch
     end
   end
 
+  logic [NumPorts-1:0] taken;
+  logic [NumPorts-1:0] released;
+
+  // frames of each port still parsing, counted one cycle late. the two cycles that a port sits
+  // out after an admission cover the lag
+  logic [NumPorts-1:0][CtxCountW-1:0] parsing_d;
+  logic [NumPorts-1:0][CtxCountW-1:0] parsing_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      parsing_d[p] = '0;
+      for (int c = 0; c < NumCtx; c++) begin
+        parsing_d[p] = parsing_d[p] + CtxCountW'(ctx_active_i[c] && !ctx_done_i[c] &&
+                                                  (ctx_port_i[c] == PortW'(p)));
+      end
+      parsing_d[p] = parsing_d[p] + CtxCountW'(admit_valid_q && (admit_q.port == PortW'(p))) +
+          CtxCountW'(taken[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parsing_q <= '0;
+    end else begin
+      parsing_q <= parsing_d;
+    end
+  end
+
   // port choice
   logic [NumPorts-1:0] eligible;
   logic [NumPorts-1:0] grant;
@@ -172,6 +204,7 @@ module lgs_parse_dispatch
                     ctx_ok &&
                     (credit_q[p] != '0) &&
                     (in_use_q[p] < CtxCountW'(share_i[p])) &&
+                    (parsing_q[p] < CtxCountW'(PortParseMax)) &&
                     !recent1_q[p] && !recent2_q[p];
     end
   end
@@ -190,9 +223,6 @@ module lgs_parse_dispatch
   assign admit = |eligible;
 
   // per-port counters
-  logic [NumPorts-1:0] taken;
-  logic [NumPorts-1:0] released;
-
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       taken[p]    = admit && grant[p];
@@ -251,6 +281,7 @@ module lgs_parse_dispatch
         CreditOverReturn_A,
         credit_return_i[p] && (credit_q[p] == CreditW'(Credits)) && !(admit && grant[p]), clk_i,
         !rst_ni)
+    `LGS_ASSERT(ParsingMax_A, parsing_q[p] <= CtxCountW'(PortParseMax), clk_i, !rst_ni)
     `LGS_ASSERT_NEVER(InUseUnderflow_A,
                       release_valid_i && (release_port_i == PortW'(p)) && (in_use_q[p] == '0),
                       clk_i, !rst_ni)

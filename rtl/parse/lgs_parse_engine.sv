@@ -21,6 +21,7 @@ module lgs_parse_engine
     input  lgs_policy_e                                          policy_i,
     output logic               [    CtxPerEngine-1:0]            active_o,
     output logic               [    CtxPerEngine-1:0]            done_o,
+    output logic               [    CtxPerEngine-1:0]            late_o,
     output logic               [    CtxPerEngine-1:0][PortW-1:0] port_o,
     output logic               [    CtxPerEngine-1:0][ SeqW-1:0] seq_o,
     output lgs_parse_result_t  [    CtxPerEngine-1:0]            result_o,
@@ -112,6 +113,7 @@ module lgs_parse_engine
       .pick_valid_o (pick_valid),
       .pick_o       (pick),
       .loop_o       (loop),
+      .late_o       (late_o),
       .step_o       (step)
   );
 

@@ -20,6 +20,7 @@ module lgs_parse_step
     output logic                                   pick_valid_o,
     output logic                [      LocalW-1:0] pick_o,
     output lgs_parse_loop_t     [CtxPerEngine-1:0] loop_o,
+    output logic                [CtxPerEngine-1:0] late_o,
     output lgs_parse_step_t                        step_o
 );
 
@@ -98,21 +99,36 @@ module lgs_parse_step
 
   // next key cycle, chosen one cycle ahead. a context is out while it is in the key or the
   // read cycle, or in the use cycle with its last step. started frames go first, so at most
-  // one frame per step slot is in progress and a new frame only fills a free slot
+  // one short frame per step slot is in progress and a new frame only fills a free slot.
+  // a frame past YieldSteps steps yields its slot to every other frame, so that a frame
+  // running to the budget only takes steps that shorter frames leave unused
+  logic [CtxPerEngine-1:0] long_frame;
+  logic [CtxPerEngine-1:0] late_q;
   logic [CtxPerEngine-1:0] free;
+  logic [CtxPerEngine-1:0] free_short;
+  logic [CtxPerEngine-1:0] free_new;
   logic [CtxPerEngine-1:0] cand;
   logic                    next_valid;
   logic [      LocalW-1:0] next;
 
   always_comb begin
     for (int l = 0; l < CtxPerEngine; l++) begin
+      long_frame[l] = started_q[l] && !term_q[l] && (loop_q[l].steps >= StepW'(YieldSteps));
       free[l] = view_i[l].ready && !term_q[l] &&
           !(kill_i && (kill_ctx_i == LocalW'(l))) &&
           !(pick_valid_q && (pick_q == LocalW'(l))) &&
           !(key_i.valid && (key_i.ctx == LocalW'(l))) &&
           !(step_d.valid && step_d.last && (uc == LocalW'(l)));
     end
-    cand       = ((free & started_q) != '0) ? (free & started_q) : free;
+    free_short = free & started_q & ~long_frame;
+    free_new   = free & ~started_q;
+    if (free_short != '0) begin
+      cand = free_short;
+    end else if (free_new != '0) begin
+      cand = free_new;
+    end else begin
+      cand = free;
+    end
     next_valid = |cand;
     next       = '0;
     for (int i = CtxPerEngine - 1; i >= 0; i--) begin
@@ -132,7 +148,11 @@ module lgs_parse_step
       pick_q       <= '0;
       rr_q         <= '0;
       step_q       <= '0;
+      late_q       <= '0;
     end else begin
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        late_q[l] <= started_q[l] && !term_q[l] && (loop_q[l].steps >= StepW'(LateSteps));
+      end
       pick_valid_q <= next_valid;
       pick_q       <= next;
       step_q       <= step_d;
@@ -176,6 +196,7 @@ module lgs_parse_step
   assign pick_valid_o = pick_valid_q;
   assign pick_o       = pick_q;
   assign loop_o       = loop_q;
+  assign late_o       = late_q;
   assign step_o       = step_q;
 
   `LGS_ASSERT_NEVER(PickInRead_A, pick_valid_q && key_i.valid && (pick_q == key_i.ctx), clk_i,

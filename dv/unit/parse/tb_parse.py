@@ -697,3 +697,47 @@ async def test_commit_beside_budget_frames(dut):
     # document, with every window word granted within 10 cycles
     assert min(pauses) > 24, pauses
     assert max(pauses) <= 337, pauses
+
+
+@cocotb.test()
+async def test_budget_port_beside_line_rate(dut):
+    """Budget frames back to back on one port beside 8-step frames of three ports at line rate."""
+    env = ParseEnv(dut, seed=31, gnt_prob=1.0, credit_delay=(150, 150))
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    rng = random.Random(31)
+    short = []
+    budget = []
+    peak = [0]
+    window = 4000
+
+    async def probe():
+        while True:
+            await FallingEdge(dut.clk_i)
+            peak[0] = max(peak[0], len(env.in_flight[0]))
+
+    cocotb.start_soon(probe())
+    start = env.cycle
+    for cycle in range(window):
+        await FallingEdge(dut.clk_i)
+        if cycle % 4 == 0:
+            for p in (1, 2, 3):
+                short.append(env.add_frame(p, loop_frame(6, tail=rng.randrange(0, 40))))
+            if len(env.pending_frames[0]) + len(env.desc_fifo[0]) < 8:
+                budget.append(env.add_frame(0, loop_frame(40)))
+    end = env.cycle
+    steps = sum(r.steps for f, r, _, _ in env.results if f.pop_cycle >= start)
+    await finish(env, 40000)
+    lat = {f.ident: (r, x) for f, r, _, x in env.results}
+    assert all(lat[f.ident][0].steps == 8 for f in short)
+    assert all(lat[f.ident][0].perr == PERR_BUDGET for f in budget)
+    short_lat = [lat[f.ident][1] for f in short]
+    rate = steps / (end - start)
+    dut._log.info(f"{len(short)} 8-step frames beside {len(budget)} budget frames, latency "
+                  f"min {min(short_lat)} mean {sum(short_lat) / len(short_lat):.1f} "
+                  f"max {max(short_lat)}, port 0 frames in flight at most {peak[0]}, "
+                  f"{rate:.2f} steps per cycle of the frames out in the window")
+
+    # 8-step frames keep the latency budget, and the budget port takes the steps that the
+    # other ports leave, so the parser stays near its eight steps per cycle
+    assert max(short_lat) <= 44, f"latency {max(short_lat)} cycles"
+    assert rate >= 7.6, f"{rate:.2f} steps per cycle"
