@@ -594,8 +594,13 @@ happens while it is in flight.
 admission to the new epoch and answers StOk with the new epoch number in data
 bits [15:0]. Consecutive commits therefore return consecutive numbers, the first
 commit after reset returning 1. The copy takes a little over 256 cycles, because
-the action words are copied one per cycle, and the parser pauses admission
-while its own configuration is replaced. After the switch the
+the action words are copied one per cycle. The parser pauses admission from
+the start of the copy until the switch. In that time its frames of the
+previous epoch leave it and it replaces its own configuration, and it cannot
+resume earlier because a frame admitted before the switch would carry the
+previous epoch with the new parse configuration. A commit therefore adds the
+whole copy time to the latency of the frames waiting at the ports. After the
+switch the
 commit stays in progress (``STATUS.COMMIT_ACTIVE``) until no packet of the
 previous epoch remains in the pipeline. The engine executes other commands in
 the meantime, but a second ``OpCommit`` that arrives before the drain has
