@@ -500,6 +500,6 @@ Same run, latency                                36 cycles for every frame
 1,600 such frames, steps of each engine          1.000 per cycle
 8-step frames of three ports at line rate,       36 to 41 cycles, mean 36.9
 one budget frame every 40 cycles on the fourth
-Same traffic, four commits                       pauses of 71 to 114 cycles
+Same traffic, four commits                       pauses of 72 to 114 cycles
 Same, budget frames back to back on the fourth   36 to 55 cycles, mean 37.9
 ===============================================  ============================
