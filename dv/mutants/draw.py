@@ -12,6 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).resolve().parent / "mutants.tsv"
+LEFT = Path(__file__).resolve().parent / "left.tsv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 # unit: (share, source globs, catching test)
@@ -92,6 +93,11 @@ def candidates(unit):
     return out
 
 
+def line_text(location):
+    file, line = location.rsplit(":", 1)
+    return file, (ROOT / file).read_text().splitlines()[int(line) - 1].strip()
+
+
 def shuf(items, count, seed):
     if not items or count <= 0:
         return []
@@ -115,7 +121,11 @@ def main():
     if TABLE.exists():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(handle, delimiter="\t"))
-    next_id = 1 + max((int(r["id"][1:]) for r in rows), default=0)
+    gone = []
+    if LEFT.exists():
+        with LEFT.open() as handle:
+            gone = list(csv.DictReader(handle, delimiter="\t"))
+    next_id = 1 + max((int(r["id"][1:]) for r in rows + gone), default=0)
     units = sys.argv[1:] or list(UNITS)
     for unit in units:
         share, _, test = UNITS[unit]
@@ -123,7 +133,9 @@ def main():
         if len(have) >= share:
             continue
         pool = candidates(unit)
-        taken = {f'{r["file"]}:{r["line"]}' for r in have}
+        # a line that has been drawn once is never drawn again, also after its row left the table
+        taken = {f'{r["file"]}:{r["line"]}' for r in have + gone}
+        taken |= {c for c in pool["control"] + pool["data"] if line_text(c) in {(r["file"], r["old"]) for r in gone}}
         want = {"control": (share + 1) // 2, "data": share // 2}
         for row in have:
             want[row["kind"]] -= 1
