@@ -1,9 +1,11 @@
-"""Prove the mutants of proved.txt equivalent to the RTL at the ports.
+"""Prove the mutants of proved.txt equivalent to the RTL with eqy, and run the
+miters that back the waivers of waived.txt.
 
-Each proof in proofs/ compares the original module with a mutated copy,
-renamed with a _mutant suffix so both load into one miter. The mutant is
-applied to the copy exactly as run_mutants.py applies it. A proof that fails,
-cannot run or leaves its result open fails the run.
+An eqy proof in proofs/ reads the unchanged RTL as gold and a copy with the
+row's mutant applied, exactly as run_mutants.py applies it, as gate. A miter
+in proofs/ is a SymbiYosys task that loads the original module beside a
+mutated copy renamed with a _mutant suffix. A proof that fails, cannot run
+or leaves its result open fails the run.
 """
 
 import csv
@@ -14,7 +16,6 @@ import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 from run_mutants import listed, mutated_text
@@ -26,74 +27,128 @@ WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "proofs"
 TIMEOUT = int(os.environ.get("LGS_PROOF_TIMEOUT", "3600"))
 
 
-def mutate(row, source, target):
-    text = mutated_text(row, source.read_text())
+def mutated(row, source):
+    text, _, reason = mutated_text(row, source.read_text())
     if text is None:
-        raise RuntimeError("mutated line not found exactly once")
-
-    # the copy becomes a module of its own next to the original
-    name = Path(row["file"]).stem
-    text, count = re.subn(rf"^module\s+{name}\b", f"module {name}_mutant", text, flags=re.M)
-    if count != 1:
-        raise RuntimeError(f"module {name} not found in {row['file']}")
-    target.write_text(text)
+        raise RuntimeError(reason)
+    return text
 
 
-def prove(row, script):
-    tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
-    (tree / "mutant").mkdir(parents=True)
-    shutil.copytree(ROOT / "rtl", tree / "rtl")
-    mutate(row, ROOT / row["file"], tree / "mutant" / Path(row["file"]).name)
-    for item in PROOFS.iterdir():
-        if item.suffix in (".sby", ".sv"):
-            shutil.copy(item, tree / item.name)
+def file_list(rtl, name):
+    """Sources of rtl/<name>, nested lists expanded, as absolute paths into the tree rtl."""
+    out = []
+    for line in (rtl / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+"):
+            continue
+        if line.startswith("-f "):
+            out += file_list(rtl, Path(line[3:].strip()).name)
+        else:
+            out.append(str(rtl.parent / line))
+    return list(dict.fromkeys(out))
 
-    # sby leaves its solvers behind when it is killed alone, so it runs in a
-    # session of its own and a time-out ends the whole group
+
+def tree_with_lists(tree):
+    """A copy of rtl/ with each file list also written out as absolute paths (<name>.list)."""
+    rtl = tree / "rtl"
+    shutil.copytree(ROOT / "rtl", rtl)
+    for lst in rtl.glob("*.f"):
+        (rtl / f"{lst.stem}.list").write_text("\n".join(file_list(rtl, lst.name)) + "\n")
+    return rtl
+
+
+def run_group(command, cwd, log_name):
+    """Run a prover in a session of its own, so that a time-out ends its solvers too."""
     start = time.monotonic()
-    with (tree / "sby.log").open("w") as log:
-        proc = subprocess.Popen(["sby", "-f", script], cwd=tree, stdout=log,
-                                stderr=subprocess.STDOUT, start_new_session=True)
+    with (cwd / log_name).open("w") as log:
+        proc = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
             proc.wait(timeout=TIMEOUT)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            return "timeout", time.monotonic() - start
-    status = tree / Path(script).stem / "status"
+            return None, time.monotonic() - start
+    return proc.returncode, time.monotonic() - start
+
+
+def prove_eqy(row, script):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    gold = tree_with_lists(tree / "gold")
+    gate = tree_with_lists(tree / "gate")
+    (gate.parent / row["file"]).write_text(mutated(row, ROOT / row["file"]))
+    text = script.read_text().replace("{gold}", str(gold)).replace("{gate}", str(gate))
+    text = text.replace("{proofs}", str(PROOFS))
+    (tree / script.name).write_text(text)
+    code, seconds = run_group(["eqy", "-f", script.name], tree, "eqy.log")
+    if code is None:
+        return "timeout", seconds
+    log = (tree / "eqy.log").read_text()
+    passed = code == 0 and re.search(r"DONE \(PASS, rc=0\)", log) and "UNKNOWN" not in log
+    return ("PASS" if passed else "FAIL"), seconds
+
+
+def prove_sby(row, script):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    (tree / "mutant").mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+
+    # the copy becomes a module of its own next to the original
+    name = Path(row["file"]).stem
+    text, count = re.subn(rf"^module\s+{name}\b", f"module {name}_mutant",
+                          mutated(row, ROOT / row["file"]), flags=re.M)
+    if count != 1:
+        raise RuntimeError(f"module {name} not found in {row['file']}")
+    (tree / "mutant" / Path(row["file"]).name).write_text(text)
+    for item in PROOFS.iterdir():
+        if item.suffix in (".sby", ".sv"):
+            shutil.copy(item, tree / item.name)
+    code, seconds = run_group(["sby", "-f", script.name], tree, "sby.log")
+    if code is None:
+        return "timeout", seconds
+    status = tree / script.stem / "status"
     verdict = status.read_text().split()[0] if status.exists() else "ERROR"
-    if proc.returncode != 0 and verdict == "PASS":
+    if code != 0 and verdict == "PASS":
         verdict = "ERROR"
-    return verdict, time.monotonic() - start
+    return verdict, seconds
 
 
-def run(key, rows):
-    scripts = sorted(PROOFS.glob(f"{key.lower()}_*.sby"))
+def run(key, rows, suffix):
+    scripts = sorted(PROOFS.glob(f"{key.lower()}_*{suffix}"))
     if key not in rows or len(scripts) != 1:
         return key, "-", "ERROR (no proof)", 0.0
     try:
-        verdict, seconds = prove(rows[key], scripts[0].name)
+        prover = prove_eqy if suffix == ".eqy" else prove_sby
+        verdict, seconds = prover(rows[key], scripts[0])
     except (OSError, RuntimeError) as error:
         verdict, seconds = f"ERROR ({error})", 0.0
     return key, scripts[0].name, verdict, seconds
 
 
-def main():
+def main(selected):
     proved = listed("proved.txt")
+    waived = listed("waived.txt")
     with (HERE / "mutants.tsv").open() as handle:
         rows = {r["id"]: r for r in csv.DictReader(handle, delimiter="\t")}
-    jobs = int(os.environ.get("LGS_PROOF_JOBS", "1"))
-    with ThreadPoolExecutor(jobs) as pool:
-        results = list(pool.map(lambda key: run(key, rows), proved))
+    if len(waived) > 2:
+        print(f"{len(waived)} waivers, at most two are allowed")
+        return 1
+    jobs = [(key, ".eqy") for key in proved]
+    # a waiver that names a miter in its reason keeps it passing
+    jobs += [(key, ".sby") for key, reason in waived.items() if ".sby" in reason]
+    if selected:
+        jobs = [job for job in jobs if job[0] in selected]
     bad = 0
-    for key, script, verdict, seconds in results:
-        if verdict != "PASS":
-            bad += 1
-        print(f"{key} {script} {verdict} {seconds:.0f} s")
-    print(f"proofs: {len(proved) - bad} passed, {bad} failed")
+    for key, suffix in jobs:
+        key, script, verdict, seconds = run(key, rows, suffix)
+        bad += verdict != "PASS"
+        print(f"{key} {script} {verdict} {seconds:.0f} s", flush=True)
+    print(f"proofs: {len(jobs) - bad} passed, {bad} failed")
     return 1 if bad else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(set(sys.argv[1:])))

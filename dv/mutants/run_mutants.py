@@ -25,6 +25,8 @@ ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "mutants"
 TIMEOUT = int(os.environ.get("LGS_MUTANT_TIMEOUT", "1500"))
+# a test on the unchanged RTL builds from nothing and may wait for another test's build
+BASE_TIMEOUT = int(os.environ.get("LGS_MUTANT_RTL_TIMEOUT", "3600"))
 JOBS = int(os.environ.get("LGS_MUTANT_JOBS", "2"))
 
 # units whose test builds take longest start first, so that no long mutant is
@@ -104,10 +106,10 @@ def environment(tree, cases, mutated=None):
     return env
 
 
-def run_pytest(tree, args, env):
+def run_pytest(tree, args, env, log_name="pytest.log", timeout=TIMEOUT):
     """Return code (None on time-out), wall seconds and CPU seconds of one pytest run."""
     start = time.monotonic()
-    with (tree / "pytest.log").open("w") as log:
+    with (tree / log_name).open("w") as log:
         proc = subprocess.Popen(
             [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", *args],
             cwd=tree, env=env, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
@@ -115,7 +117,7 @@ def run_pytest(tree, args, env):
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:
                 break
-            if time.monotonic() - start > TIMEOUT:
+            if time.monotonic() - start > timeout:
                 os.killpg(proc.pid, signal.SIGKILL)
                 _, status, usage = os.wait4(proc.pid, 0)
                 status = None
@@ -126,11 +128,12 @@ def run_pytest(tree, args, env):
     return code, time.monotonic() - start, cpu
 
 
-def verdict(tree, code):
+def verdict(tree, code, log_name="pytest.log"):
     """Outcome of one run and its detail: the failed cases or assertions of a kill."""
-    text = (tree / "pytest.log").read_text()
+    text = (tree / log_name).read_text()
     if code is None:
         return "timeout", ""
+    # a build is stamped only when it has finished
     builds = [p for p in (tree / "build").glob("*") if p.is_dir() and p.name != "coverage"]
     if any(not (p / "build.stamp").exists() for p in builds):
         return "build error", ""
@@ -149,12 +152,14 @@ def verdict(tree, code):
 
 
 def baseline(spec):
-    """Run one test on the unchanged RTL. Its builds are left for the mutants' copies to reuse."""
+    """Run one test on the unchanged RTL, in one tree shared by every test, so that tests of
+    one build build it once. Its objects are left for the mutants' copies to reuse."""
     args, cases = spec
-    tree = WORK / "rtl" / re.sub(r"[^\w.-]+", "_", " ".join(args + [cases]))[-120:]
-    copy_tree(tree)
-    code, wall, cpu = run_pytest(tree, args, environment(tree, cases))
-    outcome, detail = verdict(tree, code)
+    tree = WORK / "rtl"
+    log_name = re.sub(r"[^\w.-]+", "_", " ".join(args + [cases]))[-120:] + ".log"
+    code, wall, cpu = run_pytest(tree, args, environment(tree, cases), log_name, BASE_TIMEOUT)
+    outcome, detail = verdict(tree, code, log_name)
+    print(f'RTL {" ".join(args)}{" case=" + cases if cases else ""} {outcome} {wall:.0f} s', flush=True)
     return spec, (outcome, detail, wall, cpu)
 
 
@@ -170,6 +175,7 @@ def mutant(row):
     code, wall, cpu = run_pytest(tree, args, environment(tree, cases, mutated=row["file"]))
     outcome, detail = verdict(tree, code)
     outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    print(f'{row["id"]} {outcome} {detail} {wall:.0f} s', flush=True)
     return row["id"], (outcome, detail, line, wall, cpu)
 
 
@@ -196,12 +202,14 @@ def main(selected):
                   key=lambda r: FIRST.index(r["unit"]) if r["unit"] in FIRST else len(FIRST))
     specs = list(dict.fromkeys(tuple((tuple(a), c)) for a, c in map(test_args, rows)))
     specs = [(list(a), c) for a, c in specs]
+    copy_tree(WORK / "rtl")
     with ThreadPoolExecutor(JOBS) as pool:
         base = {(tuple(s[0]), s[1]): r for s, r in pool.map(baseline, specs)}
     with ThreadPoolExecutor(JOBS) as pool:
         results = dict(pool.map(mutant, rows))
     wall = time.monotonic() - start
 
+    print()
     bad = 0
     for spec, (outcome, detail, seconds, cpu) in base.items():
         ok = outcome == "passed"
