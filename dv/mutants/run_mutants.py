@@ -83,9 +83,14 @@ def test_args(row):
     return [w for w in words if not w.startswith("case=")], ",".join(cases)
 
 
-def copy_tree(tree):
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
+def copy_tree(tree, keep_builds=False):
+    """A copy of rtl/ and dv/. Kept builds are used again only if their sources are unchanged."""
+    if keep_builds:
+        for item in ("rtl", "dv"):
+            shutil.rmtree(tree / item, ignore_errors=True)
+    else:
+        shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True, exist_ok=True)
     for item in ("rtl", "dv"):
         shutil.copytree(ROOT / item, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
 
@@ -133,14 +138,14 @@ def verdict(tree, code, log_name="pytest.log"):
     text = (tree / log_name).read_text()
     if code is None:
         return "timeout", ""
-    # a build is stamped only when it has finished
-    builds = [p for p in (tree / "build").glob("*") if p.is_dir() and p.name != "coverage"]
-    if any(not (p / "build.stamp").exists() for p in builds):
-        return "build error", ""
     if code == 0:
         if not re.search(r"\b\d+ passed\b", text):
             return "no test ran", ""
         return "passed", ""
+    # a build is stamped only when it has finished
+    builds = [p for p in (tree / "build").glob("*") if p.is_dir() and p.name != "coverage"]
+    if any(not (p / "build.stamp").exists() for p in builds):
+        return "build error", ""
     cases = re.findall(r"^E +AssertionError: (\S+): \d+ of \d+ tests failed: (.+)$", text, re.M)
     names = [f"{module}.{name}" for module, found in cases for name in found.split(", ")]
     # an assertion stops the simulator before cocotb can record its case
@@ -202,7 +207,7 @@ def main(selected):
                   key=lambda r: FIRST.index(r["unit"]) if r["unit"] in FIRST else len(FIRST))
     specs = list(dict.fromkeys(tuple((tuple(a), c)) for a, c in map(test_args, rows)))
     specs = [(list(a), c) for a, c in specs]
-    copy_tree(WORK / "rtl")
+    copy_tree(WORK / "rtl", keep_builds=True)
     with ThreadPoolExecutor(JOBS) as pool:
         base = {(tuple(s[0]), s[1]): r for s, r in pool.map(baseline, specs)}
     with ThreadPoolExecutor(JOBS) as pool:
