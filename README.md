@@ -57,21 +57,22 @@ command is
 bash .ci/run
 ```
 
-which installs the Python packages, sizes its jobs from the cores and the
-available memory (about 6 GB a job), runs `make lint`, `make elab` and
-`make formal` beside `make test`, `make coverage` and `make mutants`, and ends
-with a count of the targets that passed. The targets can also be run one at a
-time.
+which installs the Python packages and ccache, sizes its jobs from the cores
+and the available memory (about 3 GB a job, after 6 GB for elaboration), runs
+`make test` and `make coverage` beside `make lint`, `make formal` and
+`make mutants` (these three share half the jobs) and beside `make elab`, and
+ends with the time taken and a count of the targets that passed. The targets
+can also be run one at a time.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` on every unit of the `rtl/*.f` lists at each parameter set of the shipped builds that reaches it, `lgs_top` over port stubs of its units at 1, 8 and 12 stages, and slang on the whole top of each shipped build |
-| `make test` | every unit testbench, the model self-tests and the top-level tests (one and two stages, traffic on all four ports), through pytest, with coverage collected |
+| `make lint` | Verilator `-Wall` on every unit of the `rtl/*.f` lists at each parameter set of the shipped builds that reaches it (the parse engine, the parse TCAM and the crossbar and hash, which no parameter reaches, once each, and stubbed in their unit's runs), `lgs_top` over port stubs of its units at 1, 8 and 12 stages, and slang on the whole top of each shipped build |
+| `make test` | every unit testbench, the model self-tests and the top-level tests (two-stage build, traffic on all four ports), through pytest, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order) |
-| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt`, the hand-written regression mutants of `dv/mutants/regressions.tsv`, and the equivalence proofs of the survivors in `dv/mutants/proved.txt` |
-| `make targets` | the eight- and twelve-stage top-level tests and the target measurements (not part of `.ci/run`) |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane), side by side |
+| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug applied to a copy and run against its test, then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
+| `make targets` | the one-, eight- and twelve-stage top-level tests, the small- and large-size range ends, the exact-table stash drain and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
@@ -89,11 +90,12 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   bank phase.
 - Parser with registered inputs and outputs, round-robin admission under
   lane credits (64 per lane up to eight stages, 128 above) and per-port
-  context shares (24 of 48 at reset), placement of each frame in the engine
-  with the fewest started or waiting contexts, eight identical engines of six
-  contexts, each running a three-cycle step (key and compare, first-hit read,
-  use of the entry) on three frames at once so that it completes one step
-  per cycle, window reads, extracts and placement through log-depth byte
+  context shares (24 of 48 at reset) with at most 12 frames of a port being
+  parsed, placement of each frame in the engine with the fewest started or
+  waiting contexts, eight identical engines of six contexts, each running a
+  three-cycle step (key and compare, first-hit read, use of the entry) on
+  three frames at once so that it completes one step per cycle, frames past
+  their eighth step yielding their step slot to shorter ones, window reads, extracts and placement through log-depth byte
   shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
   and field extracts, length-field shifts, stacks that offset containers and
   header ids, every error code with a per-state policy (drop, continue, CPU),
@@ -112,7 +114,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   stateful results and the meter colour.
 - Deparser, in leaves of registered outputs, with header compaction by header
   id, IPv4 header checksums of both levels, RFC 1624 updates of the inner and
-  the outer TCP or UDP checksum over the whole covered header region, header
+  the outer TCP or UDP checksum over the whole covered header region (one
+  checksum step module, instantiated for each level), header
   growth to 256 bytes, four egress streamers with `sof`, drop, drop with
   mirror and CPU punts.
 - Control plane, in a host leaf (AXI4-Lite, registers, response FIFO,
@@ -146,7 +149,7 @@ of `make targets` below were not all measured again on this RTL.
 | 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets`, previous RTL |
 
 `make test` holds every unit testbench, the model self-tests and the
-top-level set on one- and two-stage builds with traffic on all four ports:
+top-level set on the two-stage build with traffic on all four ports:
 every test program (VXLAN termination with an ACL, the per-flow SYN counter,
 metered rate classes, the ECMP hash split and a random program), the corner
 cases of the requirements, the error cases (single- and double-bit errors in
