@@ -261,9 +261,9 @@ the changed plan only.
        its port wait behind it, so the port buffer drops good frames when
        budget frames recur faster than the spare capacity drains the backlog.
      - high
-     - Six contexts per engine (48 in all) and a reset share of 24 per port.
-       Lane credits and header rows stay at 64 and 128, because the round
-       trip grows by 8 cycles.
+     - Six contexts per engine (48 in all), a reset share of 24 per port and
+       at most 12 frames of a port being parsed. Lane credits and header rows
+       stay at 64 and 128, because the round trip grows by 8 cycles.
      - top level ``tb_targets.line_rate_64`` and
        ``tb_targets.line_rate_budget`` at eight stages (figures in the
        README); parse ``test_contention``
@@ -282,12 +282,15 @@ the changed plan only.
      - Frames queue behind an engine that holds a budget frame, so 8-step
        frames of other ports wait 21 to 36 cycles for a step slot.
      - medium
-     - Dispatch takes the engine with the fewest started or waiting contexts
-       and gives no engine more than one waiting frame per step slot, and
-       started frames take the step slots first.
-     - parse ``test_latency_beside_budget_frames``, which fails: 8-step frames
-       wait up to 15 cycles at 85% of the step capacity (51 cycles pop to slot
-       against 44), a known issue of the README; top level
+     - Dispatch takes the engine with the fewest started or waiting contexts,
+       not counting frames past their sixth step, and gives no engine more
+       than one waiting frame per step slot. Started frames of fewer than
+       eight steps take the step slots first, then new frames, then frames
+       past their eighth step.
+     - parse ``test_latency_beside_budget_frames`` (36 to 41 cycles pop to
+       slot) and ``test_budget_port_beside_line_rate``, which fails with
+       budget frames back to back (up to 55 cycles against 44), a known issue
+       of the README; top level
        ``tb_targets.latency_budget_neighbour`` and
        ``latency_budget_neighbour_paced`` at eight stages
    * - DR19
@@ -296,5 +299,5 @@ the changed plan only.
      - low
      - ``lgs_cntmtr`` is laid out at full size. Its arrays are macros and its
        logic is near 40,000 cells.
-     - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; not
-       yet laid out, a known issue of the README
+     - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; its
+       layout is in the README
