@@ -1,0 +1,21 @@
+from pathlib import Path
+
+import sim
+
+HERE = Path(__file__).resolve().parent
+
+
+def test_parse_kill():
+    sim.run(
+        toplevel="lgs_parse_tb",
+        filelists=["lgs_parse.f"],
+        extra_sources=[
+            HERE / "lgs_parse_tb.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_arbiter_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_credit_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
+        ],
+        test_module="tb_parse_kill",
+        test_dir=HERE,
+        build_name="parse",
+    )
