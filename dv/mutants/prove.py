@@ -82,7 +82,8 @@ def prove_eqy(row, script):
     text = script.read_text().replace("{gold}", str(gold)).replace("{gate}", str(gate))
     text = text.replace("{proofs}", str(PROOFS))
     (tree / script.name).write_text(text)
-    code, seconds = run_group(["eqy", "-f", script.name], tree, "eqy.log")
+    jobs = os.environ.get("LGS_MUTANT_JOBS", "1")
+    code, seconds = run_group(["eqy", "-j", jobs, "-f", script.name], tree, "eqy.log")
     if code is None:
         return "timeout", seconds
     log = (tree / "eqy.log").read_text()

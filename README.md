@@ -252,102 +252,71 @@ not passed and release 1.0 is not declared.
 
 ## Known issues
 
-- The parser's timing is not yet shown in `make synth` at full size on this
-  RTL. The three-cycle step removes the path that missed the clock by 529 ps
-  on the previous RTL (the first-hit read and the use of the entry in one
-  cycle) by registering the first-hit read, but only the leaves in the
-  synthesis table above were run. `lgs_parse_engine`, `lgs_parse_tcam`,
-  `lgs_parse` and `lgs_top` were not synthesized on this RTL.
-- Synthesis was not run on the changed stage, deparser and control units
-  (`lgs_action_copy`, `lgs_action_mem`, `lgs_action`, `lgs_stage_out`,
-  `lgs_stage`, `lgs_xbar_slice`, `lgs_xbar_hash`, `lgs_exact`, the 13
-  deparser leaves, `lgs_deparse`, `lgs_ctrl_host`, `lgs_ctrl_engine`,
-  `lgs_ctrl`), so their cell counts, slack and through counts on this RTL are
-  unmeasured. From Yosys generic gate counts, `lgs_deparse_lane`'s own logic
-  (about 41,000 cells) and `lgs_deparse_ipv4` (about 38,000) may sit at or
-  above the 40,000 cells of a layout leaf, and `lgs_action_copy` is estimated
-  near 40,000. Some leaf outputs pass one level of logic after their flop
-  (`word_o` of `lgs_action_mem`, `color_o` of `lgs_cntmtr`, `ecc_evt_o` of
-  `lgs_exact`, `image_o` of `lgs_deparse_inner` and `lgs_deparse_csum`),
-  which adds to a path but is no input-to-output arc.
-- The first-hit read leaf `lgs_parse_hit` takes all 128 entry actions as
-  about 29,000 input pins, which may not be placeable as a leaf even under
-  40,000 cells.
-- With budget frames at 85% of the step capacity, 8-step frames wait up to
-  15 cycles for a step slot of the engine chosen at admission: 51 cycles from
-  pop to step slot against the 44 of the latency budget (parse unit test
-  `test_latency_beside_budget_frames`, listed in `dv/known_failures.txt`).
-- The context count of six per engine was chosen from the parse unit tests
-  (one slot per cycle with 2,400 back-to-back 8-step frames). At eight stages on this RTL, 10,000 back-to-back 64-byte frames on four ports came out in 10,005 cycles with zero drops. The malformed and budget cases, which also bear on the count, were not run again on this RTL.
-- The commit pause: on the previous RTL a commit under line-rate traffic
-  paused admission for 261 cycles, because admission waited out the 258-cycle
-  action copy, where the architecture bounds the pause by the parse time of
-  the longest frame in flight (`tb_targets.latency_commit`, `make targets`;
-  3,200 of 3,200 frames out, 167 to 440 cycles of latency). The parser now
-  states its pause bound (337 cycles with frames of up to 32 steps, every
-  window word granted within 10 cycles) and resumes admission after the epoch
-  switch. The top-level commit case was not run again on this RTL.
-- Budget frames beside line-rate traffic: on the previous RTL, 8-step frames
-  of three ports took up to 567 cycles from EOP to first beat while the fourth
-  port sent budget frames back to back, and up to 262 cycles with one budget
-  frame every 32 cycles (`tb_targets.latency_budget_neighbour` and
-  `latency_budget_neighbour_paced`), against 176 to 187 without them.
-  Admission is fair by frames, not by steps. Dispatch now places a frame in the engine with the fewest started or waiting contexts, but these cases were not run again on this RTL.
-- With 10% budget-exhausting frames among back-to-back 64-byte frames on four
-  ports (`tb_targets.line_rate_budget`), the ports drop good frames for buffer
-  space. The scoreboard now matches every frame by a tag in its padding and
-  counts buffer drops exactly. On the previous RTL no frame came out corrupted
-  or out of order (the earlier mismatches on port 3 were the scoreboard's,
-  which matched dropped 64-byte frames by length), 7,463 of 8,980 good frames
-  came out and 1,517 were dropped, 0.635 of the offered good rate against the
-  design review's bound of 0.766 (each budget frame may cost three more
-  8-step parse times). The case was not run again on this RTL.
-- The malformed-traffic target was measured with parse-level faults on the
-  previous RTL only (`tb_perr.malformed_line_rate`, `make targets`). Its figures are in the results table.
+- The commit pause misses the architecture's bound. At a commit the parser
+  pauses admission at the load pulse and resumes at the epoch switch, which
+  waits for the stages' 258-cycle action word copy, so under line-rate
+  traffic admission pauses about 262 cycles against a longest parse in
+  flight of about 29 (`tb_targets.latency_commit`, no frame lost). The fix
+  lies in the control block: the parser's load would follow the end of the
+  stages' and the deparser's copies, so that the parser pauses only for its
+  own frames in flight.
+- Budget frames beside line-rate traffic. Frames past their eighth step now
+  yield their step slot, and a port may have at most 12 frames being parsed.
+  With one budget frame every 32 cycles on the fourth port, 8-step frames of
+  the other three keep the 200-cycle limit (187 to 195 cycles), but with
+  budget frames back to back 16 of 1,800 frames took 201 to 205 cycles
+  (`tb_targets.latency_budget_neighbour`), and the parse unit case
+  `test_budget_port_beside_line_rate` (listed in `dv/known_failures.txt`)
+  sees up to 55 cycles from pop to step slot against the 44 of the budget,
+  with 6.92 of 8 steps per cycle in use, because a yielding frame can use a
+  spare step only in its own engine.
+- With 10% budget-exhausting frames among back-to-back 64-byte frames
+  (`tb_targets.line_rate_budget`) the good rate is 0.58 of the offered rate
+  against the design review's bound of 0.766 (0.61 before the step slot
+  classes), with no frame corrupted or out of order. Frames wait behind the
+  budget frame of their own port, and reaching the bound would take about 60
+  contexts instead of 48.
+- The limit of 12 frames being parsed per port holds one port of frames of
+  16 steps or more to about 0.21 frames per cycle, below its line rate, even
+  when the other ports are idle.
+- Hitless insertion has no formal proof. A bounded check of `lgs_exact` at
+  32 entries per way from reset did not reach the first move (it stalled at
+  cycle 45 of about 80), so the property is checked in simulation only
+  (`ExactInstalledHit_A`, bound into the exact unit tests, which follows one
+  key at a time). The lane credit proofs cover each end on its own unit
+  (`lgs_parse_dispatch` at 64 and 128 credits, `lgs_deparse_lane` at 4
+  header rows, where a run at 64 rows was undecided after 20 minutes); that
+  every admitted frame reaches its lane exactly once is assumed, not proved.
+  The parser output arbiter is proved to a bound of 10 cycles at 32
+  contexts.
+- The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
+  miter, because eqy compares from any state and cannot take the input
+  bound (M26) or the invariant of the unreset argument buffer (M28) that
+  their equivalence rests on.
+- At two stages the epoch switch finds no old-epoch packet left in the
+  stages, because the action word copy outlasts the drain, so
+  `tb_e2e.commit_with_packets_in_stages` fails its check that it reached that
+  corner and is listed in `dv/known_failures.txt`. The cover point of the
+  commit corner is the commit load with packets in the stages.
+- Until this landing the coverage data of the separately verilated stage in a
+  top-level build was written after the stage's final block had freed it
+  (cocotb's Verilator main runs the final blocks first), which gave wrong
+  stage counts or a crash at exit. Coverage builds now compile a copy of that
+  main that writes the data first, and the build stops if cocotb's code no
+  longer has the expected order.
 - Under the continue policy a frame is an ordinary packet for the stages, as
   the architecture states, so the top-level policy tests expect continued
   frames to update the state of their flow, and only dropped and punted
   frames to leave it unchanged.
-- The layout flow has run on one leaf only. `lgs_xbar_crc` met every target.
-  `lgs_port_in` stopped in clock tree synthesis (`RSZ-0060`, the maximum
-  buffer count of the hold repair reached) and `lgs_action_slot` in pin
-  placement (3,784 pins against 2,212 positions on the die perimeter at 40%
-  utilization), both with the flow set-up as it is. The layouts of `lgs_salu` at depth 256 and `lgs_tcam` at 16 entries were stopped in detailed routing, unfinished. `make pnr`
-  has not been run end to end, the gate-level top-level test has run with the
-  synthesized (not the laid-out) `lgs_xbar_crc` netlist only, and release 1.0
-  is not declared.
 - The gate-level reset check picks control outputs by name (valid, ready,
   allow, done, busy, hit, write and event valid bits) and does not check
   status or data outputs. Icarus runs it without delays.
-- `make formal` has no proof yet of hitless insertion or of the lane credits.
-  The parser output arbiter is proved to a bound of 10 cycles at 32 contexts
-  (an unbounded attempt with abc pdr did not finish), and not yet at 48.
-  The stateful forwarding proof takes about 13 minutes.
-- The surviving mutants M22, M26 and M28 are still proved equivalent with
-  SymbiYosys miters (k-induction), not with eqy or mcy. eqy's partitioning of
-  the stateful array gave about 2,000 partitions and, merged into one, a SAT
-  problem that did not finish; eqy starts each partition from any state, so
-  it cannot use the valid-qualified comparison (M22) or the argument-buffer
-  invariant (M28) that the miters rest on.
-- `make coverage` is new and has not yet passed on this RTL. On a partial run
-  of the unit tests alone, before the integration, lines were at 97.8% and
-  branches at 99.6% and 54 of the 88 cover points were hit, the others having
-  no data because their runs had not finished. Line, branch and cover point
-  figures of a full `make test` on this RTL were not known at the landing. The
-  exclusions (case items of functions that return, which Verilator 5.052 never
-  counts, and constant functions run only at elaboration) are listed in
-  `dv/coverage/exclusions.txt`. Inside a hierarchical top-level build the
-  cover points of the stage are not bound, so they are measured by the stage
-  unit tests only. Coverage instrumentation makes the C++ of the top-level
-  builds slow to compile (over 20 minutes for the two-stage build on a loaded
-  machine).
-- At twelve stages the EOP-to-first-beat latency was 230 to 233 cycles on
-  the previous RTL. The 200-cycle limit is required of the eight-stage
-  default build only.
+- At twelve stages the EOP-to-first-beat latency is above 200 cycles; the
+  200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
   stateful result is merged in that cycle. The deparser writes its header row
-  12 cycles after the slot, one cycle more than on the previous RTL.
+  12 cycles after the slot.
 - The window fetch of the parser is given a buffer bank only when neither the
   ingress write nor the expected payload read of the egress lane takes it, so
   while a port writes and its egress lane reads a long frame in every cycle,
@@ -356,17 +325,11 @@ not passed and release 1.0 is not declared.
   architecture places it, so an upset in a stash entry is neither detected nor
   corrected.
 - The area goals of the architecture were missed after two attempts, with the
-  best figures from the previous RTL: `lgs_action` 630,173 cells against
+  best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
   against 1,100,000.
-- `lgs_deparse_inner` and `lgs_deparse_csum` are near copies (the inner and
-  the outer L4 checksum step) and could be one module instantiated twice.
-  The four deparser lanes differ only in their `LANE` parameter, which the
-  parent's black box of `lgs_deparse_lane` does not tell apart.
-- The CI time on a 2-core machine has not been measured. `.ci/run` on this RTL (before the last parse unit test case was added) was
-  started on 8 cores beside other builds. At the landing it had passed lint
-  (658 s, at most 1.8 GB a run), elab (824 s) and formal (882 s, 19 of 19
-  proofs), and was still running `make test`: the 109 unit and model items
-  had passed (in 70 minutes on the loaded machine) and the first 46
-  top-level cases had passed. It had not reached coverage and mutants. Its total time is
-  therefore not known, and it is likely above the aim of half an hour.
+- The four deparser lanes differ only in their `LANE` parameter, which the
+  parent's black box of `lgs_deparse_lane` does not tell apart. The outer
+  instance of the checksum step keeps three register stages of a record that
+  nothing reads, and `image_o` of both instances passes one level of logic
+  after its flop.
