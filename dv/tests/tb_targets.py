@@ -14,7 +14,7 @@ from scapy.packet import Raw
 import setups
 from common import record_result
 from env import mac, regs
-from env.lgs import RSP_VALID
+from env.lgs import RSP_VALID, CommandFailed
 from env.top import Env
 from env.traffic import FrameMaker
 from tests.cases import basic_graph as graph
@@ -179,7 +179,13 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
     await e.scoreboard.drain()
     if budget:
         await e.scoreboard.settle_buffer_drops(e.lgs)
-        e.scoreboard.check_accounting()
+    e.scoreboard.check_accounting()
+
+    # the counter of every stage against the model, so a dropped frame that reached a stage shows
+    try:
+        await e.scoreboard.read_back_state(e.lgs)
+    except CommandFailed as failure:
+        e.scoreboard.error(f"state read back: {failure}")
     rx, perr, tx = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     sops = sorted(c for s in e.sources for c in s.sop_cycles)
