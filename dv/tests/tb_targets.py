@@ -586,6 +586,7 @@ async def cuckoo_inserts(dut):
     dut._log.info("cuckoo inserts: %s", result)
     record_result("cuckoo_inserts", result)
     assert result["late"] == 0, f"{result['late']} inserts not visible to a read {limit} cycles after the push"
+    assert installed >= target, f"the table reached {result['final_load']} load, {full} inserts answered FULL"
     assert result["over_limit"] == 0, f"{result['over_limit']} inserts took over {limit} cycles"
 
 
