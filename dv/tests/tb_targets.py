@@ -139,7 +139,7 @@ def budget_graph(fw, stages):
     fw.parser_policy(LOOP_STATE, P.POLICY_DROP)
 
 
-async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
+async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False, templates=None):
     """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
 
     Bad frames are malformed at the MAC level, or with `budget` well-formed frames that
@@ -149,7 +149,7 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False):
     """
     rng = random.Random(seed)
     maker = FrameMaker(seed)
-    templates = short_frames(maker, 64)
+    templates = templates or short_frames(maker, 64)
     good = 0
     bad = 0
     if budget:
@@ -228,6 +228,27 @@ async def line_rate_64(dut):
     result = await line_rate(e, 2500, 0.0, 22)
     dut._log.info("line rate: %s", result)
     record_result(f"line_rate_{e.params['NUM_STAGES']}_stages", result)
+    assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
+    e.scoreboard.assert_clean()
+    assert result["egress_frames"] == 10000, f"{result['egress_frames']} of 10000 frames came out"
+    assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
+    assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
+    assert result["egress_per_cycle"] >= 0.99, f"egress {result['egress_per_cycle']} packets per cycle"
+
+
+@cocotb.test()
+async def line_rate_eight_steps(dut):
+    """As line_rate_64 with frames that take exactly eight parse steps each."""
+    e = await bring_up(dut, 32, 200000, [setups.lookup_program, setups.busy_program])
+    rng = random.Random(32)
+    config = e.model.config.parser(1)
+    templates = [eight_step_frame(rng) for _ in range(64)]
+    for frame in templates:
+        steps = parse(config, frame, 0)
+        assert (steps.steps, steps.perr) == (8, P.PERR_NONE), f"frame takes {steps.steps} steps"
+    result = await line_rate(e, 2500, 0.0, 32, templates=templates)
+    dut._log.info("line rate at eight steps: %s", result)
+    record_result(f"line_rate_eight_steps_{e.params['NUM_STAGES']}_stages", result)
     assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
     e.scoreboard.assert_clean()
     assert result["egress_frames"] == 10000, f"{result['egress_frames']} of 10000 frames came out"

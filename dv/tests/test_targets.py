@@ -17,6 +17,12 @@ def test_line_rate_64(build):
 
 
 @LONG
+@pytest.mark.parametrize("build", ["top_s8", "top_s12"])
+def test_line_rate_eight_steps(build):
+    run_top("tb_targets", build, testcase="line_rate_eight_steps")
+
+
+@LONG
 @pytest.mark.parametrize("testcase", ["line_rate_malformed", "line_rate_budget"])
 def test_line_rate_bad_frames(testcase):
     run_top("tb_targets", "top_s8", testcase=testcase)
