@@ -308,8 +308,9 @@ two RAMs in the same cycle are both reported.
 Reset and initialization
 ------------------------
 
-After reset each unit writes zero with valid check bits to every word of its
-RAMs, one word per cycle, and then asserts ``init_done_o``. This takes
+While ``rst_ni`` is low every output of ``lgs_salu`` is zero. After reset
+each unit writes zero with valid check bits to every word of its RAMs, one
+word per cycle, and then asserts ``init_done_o``. This takes
 ``SALU_DEPTH`` cycles for an array and 1,024 cycles for ``lgs_cntmtr``.
 Requests and control operations must not arrive before ``init_done_o``.
 

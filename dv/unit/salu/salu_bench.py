@@ -52,6 +52,7 @@ class SaluBench:
         await Timer(1, unit="ns")
         cocotb.start_soon(Clock(dut.clk_i, 2, unit="ns").start(start_high=False))
         await FallingEdge(dut.clk_i)
+        self._outputs_zero()
         if ram_fill is not None:
             for i in range(self.depth):
                 dut.u_ram.mem_q[i].value = ram_fill(i)
@@ -71,9 +72,7 @@ class SaluBench:
         self._idle()
         dut.rst_ni.value = 0
         await FallingEdge(dut.clk_i)
-        for name in ["out_valid_o", "ctl_rvalid_o", "commit_busy_o", "init_done_o"]:
-            assert int(getattr(dut, name).value) == 0, f"{name} set in reset"
-        assert not int(dut.ecc_evt_o.value) >> 20 & 1, "ecc event in reset"
+        self._outputs_zero()
         if ram_fill is not None:
             for i in range(self.depth):
                 dut.u_ram.mem_q[i].value = ram_fill(i)
@@ -89,6 +88,13 @@ class SaluBench:
         self.model = SaluModel(self.depth)
         self.expect = {}
         self.pending = []
+
+    def _outputs_zero(self):
+        """Every output is zero while rst_ni is low."""
+        for name in ["commit_busy_o", "out_valid_o", "out_value_o", "ctl_rvalid_o", "ctl_rdata_o",
+                     "ctl_status_o", "ecc_evt_o", "init_done_o"]:
+            value = getattr(self.dut, name).value
+            assert value.is_resolvable and int(value) == 0, f"{name} is {value} in reset"
 
     def _idle(self):
         dut = self.dut
