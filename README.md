@@ -129,24 +129,36 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 Each figure names the make target that measured it and the RTL it ran on.
-"This RTL" is the RTL of this landing. "Previous RTL" is the landing before,
-whose parser had a two-cycle step with four contexts per engine; the figures
-of `make targets` below were not all measured again on this RTL.
+"This RTL" is the parser of this landing (the step slot classes and the
+limit of frames being parsed per port), measured before the deparser's two
+checksum steps became one module, a change that the deparser unit tests and
+the two-stage checksum cases show to leave its output unchanged. "Previous
+RTL" is the landing before, with the same three-cycle step but without the
+step slot classes.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 1 stage | reported | 54 to 57 cycles by frame length, equal for hit and miss | `make test`, previous RTL |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss (at most 175 for both) | `make targets`, this RTL |
-| EOP accepted to first egress beat, 12 stages | reported | 230 to 233 cycles by frame length, equal for hit and miss | `make targets`, previous RTL |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, no ingress stall, per-port order kept | `make targets`, this RTL |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,002 cycles (0.9998 per clock), zero drops, no ingress stall, per-port order kept | `make targets`, previous RTL |
-| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), previous RTL |
-| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9981 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), previous RTL |
-| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11) | 7,463 of 8,980 good frames out, 1,517 dropped for buffer space, 0.635 of the offered good rate against the bound of 0.766; no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), previous RTL, fails |
-| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 176 to 187 cycles | `make targets` (`latency_eight_step_three_ports`), previous RTL |
-| the same while the fourth port sends budget frames | at most 200 cycles | back to back: 176 to 567 cycles; one budget frame every 32 cycles: 176 to 262 cycles | `make targets` (`latency_budget_neighbour`, `_paced`), previous RTL, fail |
-| frames around a commit under line-rate traffic, 8 stages | the pause the specification states, no frame lost | admission paused 261 cycles against a longest parse in flight of 27, 3,200 of 3,200 frames out, 167 to 440 cycles of latency | `make targets` (`latency_commit`), previous RTL, fails |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, up to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets`, previous RTL |
+| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), previous RTL |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, this RTL |
+| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, previous RTL |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, this RTL |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops | `make targets`, previous RTL |
+| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,047 cycles (0.9953 per clock), zero drops | `make targets` (`line_rate_eight_steps`), this RTL |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), this RTL |
+| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), this RTL |
+| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,072 of 8,980 good frames out, 2,123 dropped for buffer space, 0.580 of the offered good rate (0.612 on the previous RTL); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), this RTL, fails |
+| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 194 cycles | `make targets` (`latency_eight_step_three_ports`), this RTL |
+| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 205 cycles, 16 of 1,800 frames over 200 (187 to 1,679 on the previous RTL) | `make targets` (`latency_budget_neighbour`), this RTL, fails |
+| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 195 cycles | `make targets` (`latency_budget_neighbour_paced`), this RTL |
+| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 262 cycles against a longest parse in flight of 29, 3,200 of 3,200 frames out, 175 to 446 cycles of latency | `make targets` (`latency_commit`), this RTL, fails |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), this RTL |
+
+Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
+this RTL (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
+`counter_clear_between_packets`, `commit_in_flight`, `malformed_mixed`,
+`tm_backpressure` and `ecmp_program`); the others, the
+eight-stage `scrub_every_ram`, `sim_speed`, the one-stage latency, the twelve-stage
+runs on this RTL and the large-size range ends were not run.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
