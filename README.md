@@ -76,6 +76,15 @@ can also be run one at a time.
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
+Lint runs every unit on its own, at most 1.56 GB a run (the stage), and 366 s
+of processor time in all for its 33 runs (`make lint` on this RTL). Elaboration
+is one Yosys process of 421 s and 5.5 GB. `make formal` runs its 22 proofs in
+660 s of processor time. The two-stage top-level build with coverage takes
+2,228 s of processor time and 2.1 GB, and is the longest single step of
+`make test`. The per-landing top-level tests all run on that one build. The
+one-stage latency, the range ends at the small and the large sizes and the
+exact-table stash drain at a full table moved to `make targets`.
+
 ## Features
 
 Each item below is in the RTL and exercised by the unit testbenches named in
@@ -264,6 +273,16 @@ not passed and release 1.0 is not declared.
 
 ## Known issues
 
+- `.ci/run` has not completed on this RTL, and its times on eight and on two
+  cores are not measured. A run on an earlier revision of this landing, on
+  eight cores beside layouts, syntheses and other simulations (load of about
+  25), passed lint (33 of 33 runs), elab and formal (22 of 22 proofs); its
+  `make test` was still in the two-stage coverage build after 75 minutes at
+  the landing. The simulations of `make test` are estimated at 6,600 to 7,500
+  s of processor time (the largest, the stage tests at the small sizes and
+  the two-stage top-level set, were shortened but not measured whole), above
+  the 4,000 s that a 2-core run well inside 120 minutes would need. The
+  mutant table was run on this RTL outside `.ci/run` (see below).
 - The commit pause misses the architecture's bound. At a commit the parser
   pauses admission at the load pulse and resumes at the epoch switch, which
   waits for the stages' 258-cycle action word copy, so under line-rate
