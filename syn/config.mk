@@ -88,5 +88,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
   $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c)_BC.lib)
 
-export CORE_UTILIZATION = 40
+# Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells, so at
+# 40% its die perimeter (218 um) holds only 2,212 pin positions. At 10% the
+# perimeter is about 430 um.
+UTILIZATION_lgs_action_slot = 10
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.60
