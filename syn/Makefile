@@ -15,7 +15,7 @@ REPORTS = $(WORK)/reports/asap7/$(UNIT)/base
 # every distinct unit once, each after the units it contains
 UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 lgs_deparse_ipsum \
-  lgs_deparse_l4 lgs_deparse_region lgs_deparse_inner lgs_deparse_csum lgs_deparse_gap \
+  lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum lgs_deparse_gap \
   lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_beat lgs_deparse_lane lgs_deparse \
   lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_extract lgs_parse_place \
   lgs_parse_engine lgs_parse_store lgs_parse_policy lgs_parse_tcam lgs_parse \
@@ -23,7 +23,7 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out lgs_stage lgs_top
 
 # leaves laid out by make pnr, those the parser, stage and deparser work leaves alone first
-LEAVES ?= lgs_xbar_crc lgs_port_in lgs_salu lgs_tcam lgs_cntmtr lgs_xbar_slice
+LEAVES ?= lgs_tcam lgs_salu lgs_xbar_slice lgs_port_in lgs_action_slot lgs_cntmtr lgs_xbar_crc
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
 .PHONY: all synth timing report pnr layout clean
@@ -61,7 +61,7 @@ LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
 NETLIST = $(LAYOUT_WORK)/results/asap7/$(1)/base/6_final.v
 
 # laid-out leaves that the two-stage top-level build holds at the same size
-GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice,$(LEAVES))
+GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice lgs_action_slot,$(LEAVES))
 
 # Every leaf is laid out and every check run before the result is given, so
 # that one failure does not hide the others.

@@ -54,7 +54,7 @@ CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
 CHILDREN_lgs_action = lgs_action_slot lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
-  lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_inner lgs_deparse_csum \
+  lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum \
   lgs_deparse_gap lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_lane
 CHILDREN_lgs_deparse_lane = lgs_deparse_beat
 CHILDREN_lgs_ctrl = lgs_ctrl_host lgs_ctrl_engine
