@@ -54,7 +54,7 @@ CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
 CHILDREN_lgs_action = lgs_action_slot lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
-  lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_inner lgs_deparse_csum \
+  lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum \
   lgs_deparse_gap lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_lane
 CHILDREN_lgs_deparse_lane = lgs_deparse_beat
 CHILDREN_lgs_ctrl = lgs_ctrl_host lgs_ctrl_engine
@@ -88,5 +88,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
   $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c)_BC.lib)
 
-export CORE_UTILIZATION = 40
+# Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells, so at
+# 40% its die perimeter (218 um) holds only 2,212 pin positions. At 10% the
+# perimeter is about 430 um.
+UTILIZATION_lgs_action_slot = 10
+export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.60
