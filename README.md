@@ -202,35 +202,49 @@ fast libraries alone. `repair_design` buffers high-fanout nets before timing,
 and reset pins are not timed. "Through" counts the combinational
 input-to-output arcs of the unit's boundary model.
 
-On this RTL, `make synth` ran on these leaves of the parser:
+On this RTL `make synth` ran on these units, each with its timing before
+placement (the parser and deparser units on this landing's RTL, the others
+on RTL that this landing leaves unchanged):
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
 |---|---|---|---|---|---|
-| `lgs_parse_step` (use of the entry, loop-carried state) | 4,356 | 0 | 179.7 | 38.4 | 0 |
+| `lgs_port_in` | 10,854 | 8 | 544.0 | 12.5 | 0 |
+| `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 |
+| `lgs_ctrl_engine` | 28,847 | 0 | 755.8 | 35.0 | 0 |
+| `lgs_ctrl` | 55,613 | 0 | 693.8 | 39.4 | 0 |
+| `lgs_xbar_slice` | 28,104 | 0 | 520.3 | 43.2 | 0 |
+| `lgs_xbar_crc` | 7,171 | 0 | 880.3 | 43.2 | 0 |
+| `lgs_xbar_hash` | 243,768 | 0 | 444.9 | 33.1 | 0 |
+| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 |
+| `lgs_action_slot` | 9,263 | 0 | 686.7 | 33.1 | 0 |
+| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 |
+| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 |
+| `lgs_stage_out` | 22,750 | 0 | 796.4 | 38.5 | 0 |
+| `lgs_deparse_cfg` | 21,469 | 0 | 863.2 | 38.5 | 0 |
+| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 43.2 | 0 |
+| `lgs_deparse_csum` | 14,900 | 0 | 557.3 | 33.1 | 0 |
+| `lgs_deparse_l4` | 12,389 | 0 | 639.1 | 33.1 | 0 |
+| `lgs_parse_step` | 4,580 | 0 | 153.3 | 38.5 | 0 |
+| `lgs_parse_ctx` | 23,317 | 0 | 956.7 | 36.7 | 0 |
+| `lgs_parse_extract` | 67,654 | 0 | -241.5 | not reached | not reached |
 
-`lgs_parse_key` (the key and compare leaf of an engine) was synthesized to
-38,365 cells, but its timing run had not finished at the landing.
+`lgs_parse_extract` misses the clock by 241.5 ps, from its input `step_i`
+(after the 333 ps input delay) to the flop `x2_q`: a select decoded from the
+step record fans out across the byte shifter in the cycle it arrives, and
+about 380 ps of the path is fanout buffering. Its timing run did not finish,
+so it has no boundary model, and at 67,654 cells it is above the 40,000 of a
+layout leaf. The other units were not synthesized on this RTL: the action
+copy, memory and unit, `lgs_tcam` at 128 entries, `lgs_stage`, nine of the
+deparser leaves and `lgs_deparse`, `lgs_parse_key`, `_hit`, `_place`,
+`_store`, `_policy`, the engine, the parse TCAM, `lgs_parse` and `lgs_top`.
+Earlier figures: `lgs_tcam` (128 entries) 96,931 cells, +668 ps WC setup,
++35 ps BC hold; `lgs_parse_key` 38,365 cells, timing not finished.
 
-The parser's other leaves, the engine, the parse TCAM and `lgs_parse`, the
-changed stage, deparser and control units, and `lgs_top` were not
-synthesized on this RTL (see the known issues). The units whose RTL this
-landing left unchanged keep their figures from the previous RTL:
-
-| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
-|---|---|---|---|---|---|
-| `lgs_port_in` | 10,854 | 8 | 544 | 12 | 0 |
-| `lgs_xbar_crc` | 7,171 | 0 | 880 | 43 | 0 |
-| `lgs_tcam` (128 entries) | 96,931 | 0 | 668 | 35 | 0 |
-| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414 | 33 | 0 |
-| `lgs_cntmtr` | 41,721 | 44 | 189 | 27 | 0 |
-
-On the previous RTL `lgs_parse` missed 1,667 ps by 529 ps on the path from
-the parse TCAM's first-hit read to the engine's use of the entry in the same
-cycle, which the three-cycle step cuts at a register. The hold figures of a
-parent are now taken against fast-corner boundary models of its children: on
-`lgs_xbar_hash`, the worst hold through the slice outputs is +38.6 ps with
-these models against +83.2 ps with the models of the two-corner session,
-whose clock-to-output delays were close to the slow corner's.
+The hold figures of a parent are taken against fast-corner boundary models
+of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
+is +38.6 ps with these models against +83.2 ps with the models of a
+two-corner session, whose clock-to-output delays were close to the slow
+corner's.
 
 The leaves that the layout flow takes, with the parameters each is laid out
 at:
@@ -240,7 +254,7 @@ at:
 | `lgs_port_in` | itself |
 | `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_extract`, `lgs_parse_place` and six `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
 | `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_slot`, `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
-| `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_inner`, `_csum`, `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
+| `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_csum` (twice), `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
 | `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
 
 ## Layout
@@ -248,31 +262,49 @@ at:
 `make pnr` runs the stock flow on leaves, from `syn/config.mk` with
 `LAYOUT=1` and `syn/constraint.sdc`: a clock of 1,667 ps and, on every data
 port, input and output delays of 333 ps maximum and 50 ps (inputs) and 0 ps
-(outputs) minimum, with no timing exceptions. The arrays whose size is a
-parameter are laid out at the bottom of their range (`lgs_salu` at depth 256,
-`lgs_tcam` at 16 entries, `lgs_exact` at depth 256), and the others at full
-size. `syn/layout_report.py` reads the flow's reports into the table below
-and fails on a missing report or an unparsed line. The gate-level checks of
+(outputs) minimum, taken from the clock pin of one of the leaf's own flops.
+In the parent the flop at the other end of a port sits at the same clock
+insertion delay as the leaf's flops, and taken from the ideal edge the
+propagated clock after clock tree synthesis (about 425 ps WC and 290 ps BC in
+`lgs_port_in`) turned every input path into a hold violation. There are no
+timing exceptions. The arrays whose size is a parameter are laid out at the
+bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
+`lgs_exact` at depth 256), and the others at full size, at 40% utilization
+except `lgs_action_slot` at 10%, whose 3,784 pins need the longer die
+perimeter. `syn/layout_report.py` reads the flow's reports into a table and
+fails on a missing report or an unparsed line. The gate-level checks of
 `dv/gl` run an Icarus simulation of each laid-out leaf's netlist from unknown
 values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-On this landing one leaf was laid out:
+No leaf finished layout on this RTL, so `make pnr` has not passed, the
+gate-level checks have not run on a laid-out netlist of it, and release 1.0
+is not declared:
 
-| Leaf | Cells | Area (um2) | Util | WC setup WS / TNS (ps) | BC hold WS (ps) | WC hold WS (ps) | BC setup WS (ps) | DRC | Routed | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `lgs_xbar_crc` | 8,194 | 1,132 | 0.42 | 918.5 / 0 | 32.7 | 43.1 | 1,148.5 | 0 | 8,210 of 8,210 | met |
+| Leaf | Parameters | Synthesized cells | Reached |
+|---|---|---|---|
+| `lgs_tcam` | 16 entries | 12,039 | detailed routing, second pass (2,079 violations left), no setup or hold violation after clock tree synthesis and global routing |
+| `lgs_salu` | depth 256 | 27,964 | global routing, no hold violation after clock tree synthesis |
+| `lgs_action_slot` | full size, 10% utilization | 9,263 | global routing, pins placed (4,408 positions for 3,784 pins), 3 hold buffers |
+| `lgs_port_in` | full size | 10,854 | clock tree synthesis re-run on its earlier placement only: 970 hold buffers (3,115 and a stop before the port delay change), input paths at +29 to +53 ps |
 
-In the Icarus check its netlist, which has data outputs only, gave known
-outputs after reset and one flush, and the synthesized netlist of `lgs_salu`
-(depth 256) left reset with its five control outputs known. The top-level test `tb_e2e.ecmp_program` passed on the two-stage
-build with the synthesized `lgs_xbar_crc` netlist in place of its RTL. The
-other leaves have not been laid out (see the known issues), so `make pnr` has
-not passed and release 1.0 is not declared.
+On the previous RTL `lgs_xbar_crc` met every target (8,194 cells, +918.5 ps
+WC setup, +32.7 ps BC hold, 0 DRC, every net routed), its netlist left reset
+with known outputs in Icarus, and `tb_e2e.ecmp_program` passed on the
+two-stage build with its synthesized netlist in place of the RTL.
 
 ## Known issues
 
+- `lgs_parse_extract` misses the clock by 241.5 ps in `make synth` (see
+  Synthesis) and is above the 40,000 cells of a layout leaf; its byte shifter
+  selects must be registered or split. Ten units and `lgs_top` were not
+  synthesized on this RTL, and no leaf finished layout (`make pnr` has not
+  passed on any leaf of this RTL), so release 1.0 is not declared.
+- The port delays of a leaf are taken from the clock pin of the first
+  non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
+  100 ps) moves every port delay by that much, and a leaf without flops falls
+  back to the ideal clock edge.
 - `.ci/run` has not completed on this RTL, and its times on eight and on two
   cores are not measured. A run on an earlier revision of this landing, on
   eight cores beside layouts, syntheses and other simulations (load of about
