@@ -1,11 +1,14 @@
 from pathlib import Path
 
+import pytest
+
 import sim
 
 HERE = Path(__file__).resolve().parent
 
 
-def test_parse():
+@pytest.mark.parametrize("module", ["tb_parse", "tb_parse_kill"])
+def test_parse(module):
     sim.run(
         toplevel="lgs_parse_tb",
         filelists=["lgs_parse.f"],
@@ -15,7 +18,7 @@ def test_parse():
             HERE.parents[1] / "formal" / "lgs_parse_credit_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
         ],
-        test_module="tb_parse",
+        test_module=module,
         test_dir=HERE,
         build_name="parse",
     )
