@@ -313,8 +313,17 @@ two-stage build with its synthesized netlist in place of the RTL.
   the landing. The simulations of `make test` are estimated at 6,600 to 7,500
   s of processor time (the largest, the stage tests at the small sizes and
   the two-stage top-level set, were shortened but not measured whole), above
-  the 4,000 s that a 2-core run well inside 120 minutes would need. The
-  mutant table was run on this RTL outside `.ci/run` (see below).
+  the 4,000 s that a 2-core run well inside 120 minutes would need.
+- `make mutants` was run on this RTL outside `.ci/run`, two rows at a time:
+  the 30 drawn mutants and the 10 regression mutants, each a deliberate test
+  bug applied to a copy, were killed or accounted for (M45 proved equivalent
+  with eqy, M26 and M28 waived with their miters), in 4,576 s and 10,174 s of
+  processor time. Each stage row rebuilds the stage testbench (about 820 s
+  each), so the mutants alone exceed what a 2-core run can spend. M22 (the
+  reset value of the stateful result) is killed by the stateful array's reset
+  check, stated in its format document, and M46 (a kill that drops another
+  frame's step) by the parser unit case `tb_parse_kill`; M44 left the table
+  because it does not build, and M46 was drawn in its place.
 - The commit pause misses the architecture's bound. At a commit the parser
   pauses admission at the load pulse and resumes at the epoch switch, which
   waits for the stages' 258-cycle action word copy, so under line-rate
