@@ -143,7 +143,8 @@ limit of frames being parsed per port), measured before the deparser's two
 checksum steps became one module, a change that the deparser unit tests and
 the two-stage checksum cases show to leave its output unchanged. "Previous
 RTL" is the landing before, with the same three-cycle step but without the
-step slot classes.
+step slot classes. The runs of this RTL were made on revision a2d2138, those
+of the previous RTL on c3dcca5.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
@@ -203,8 +204,8 @@ and reset pins are not timed. "Through" counts the combinational
 input-to-output arcs of the unit's boundary model.
 
 On this RTL `make synth` ran on these units, each with its timing before
-placement (the parser and deparser units on this landing's RTL, the others
-on RTL that this landing leaves unchanged):
+placement: the parser units on revision 2bc4e03, the deparser units on
+aeafcc8 and the others on f37c067, whose RTL this landing leaves unchanged.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
 |---|---|---|---|---|---|
