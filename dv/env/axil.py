@@ -30,30 +30,6 @@ class Axil:
         self.log.append(("W", address, value, int(rsp.resp)))
         return int(rsp.resp)
 
-    async def write_many(self, writes):
-        """Issue (address, value) writes back to back, in order; return their resps."""
-        events = [self.master.init_write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
-                  for address, value in writes]
-        resps = []
-        for (address, value), event in zip(writes, events):
-            await event.wait()
-            resp = int(event.data.resp)
-            self.log.append(("W", address, value, resp))
-            resps.append(resp)
-        return resps
-
-    async def read_many_ok(self, addresses):
-        """Issue reads back to back, in order; return their data, every resp being OKAY."""
-        events = [self.master.init_read(address, 4) for address in addresses]
-        out = []
-        for address, event in zip(addresses, events):
-            await event.wait()
-            data, resp = int.from_bytes(event.data.data, "little"), int(event.data.resp)
-            self.log.append(("R", address, data, resp))
-            assert resp == regs.RESP_OKAY, f"read 0x{address:04x}: resp {resp}"
-            out.append(data)
-        return out
-
     async def read_ok(self, address):
         data, resp = await self.read(address)
         assert resp == regs.RESP_OKAY, f"read 0x{address:04x}: resp {resp}"

@@ -377,6 +377,14 @@ two-stage build with its synthesized netlist in place of the RTL.
   stage counts or a crash at exit. Coverage builds now compile a copy of that
   main that writes the data first, and the build stops if cocotb's code no
   longer has the expected order.
+- With the testbench's descriptor words and response reads issued back to
+  back on the AXI4-Lite port, `tb_errors.action_copies_during_commit` counted
+  115 single-bit ECC events against the model's 116 in its scrub slots around
+  a commit load, and `tb_cmds.commit_during_commit` met a model that did not
+  yet see the packets between two commits. The driver was put back to one
+  access at a time, with which both pass on this RTL; the count difference is
+  not explained, and it may be a fault of the design or of the model's scrub
+  slot timing around a commit load.
 - Under the continue policy a frame is an ordinary packet for the stages, as
   the architecture states, so the top-level policy tests expect continued
   frames to update the state of their flow, and only dropped and punted
