@@ -59,9 +59,10 @@ bash .ci/run
 
 which installs the Python packages and ccache, sizes its jobs from the cores
 and the available memory (about 3 GB a job, after 6 GB for elaboration), runs
-`make test` and `make coverage` beside `make lint`, `make formal` and
-`make mutants` (these three share half the jobs) and beside `make elab`, and
-ends with the time taken and a count of the targets that passed. The targets
+`make test` and `make coverage` beside `make elab` and beside `make lint` and
+`make formal` (half the jobs) followed by `make mutants` (all the jobs, one
+compile process each), and ends with the time taken and a count of the
+targets that passed. The targets
 can also be run one at a time.
 
 | Target | What it does |
@@ -306,15 +307,18 @@ two-stage build with its synthesized netlist in place of the RTL.
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- `.ci/run` has not completed on this RTL, and its times on eight and on two
-  cores are not measured. A run on an earlier revision of this landing, on
-  eight cores beside layouts, syntheses and other simulations (load of about
-  25), passed lint (33 of 33 runs), elab and formal (22 of 22 proofs); its
-  `make test` was still in the two-stage coverage build after 75 minutes at
-  the landing. The simulations of `make test` are estimated at 6,600 to 7,500
-  s of processor time (the largest, the stage tests at the small sizes and
-  the two-stage top-level set, were shortened but not measured whole), above
-  the 4,000 s that a 2-core run well inside 120 minutes would need.
+- `.ci/run` has not run whole on the landing's revision, and its time on two
+  cores is not measured. On an earlier revision of this landing with the same
+  RTL, on eight cores beside layouts, syntheses and other simulations (load of
+  20 to 30), it took 6,097 s and 13,320 s of processor time without its
+  mutants, which were stopped because its table was out of date: lint (33 of
+  33 runs), elab, formal (22 of 22 proofs) and coverage passed (lines 99.2%,
+  branches 99.3%, 88 of 88 cover points), and `make test` passed its 109 unit
+  items and 48 of 50 top-level items, the two others being
+  `tb_cmds.commit_during_commit` and `tb_errors.action_copies_during_commit`,
+  which failed with the back-to-back driver and passed with the driver of this
+  landing. With the 10,174 s of processor time of the mutant table, a 2-core
+  run needs well over 120 minutes, so the 2-core limit is missed.
 - `make mutants` was run on this RTL outside `.ci/run`, two rows at a time:
   the 30 drawn mutants and the 10 regression mutants, each a deliberate test
   bug applied to a copy, were killed or accounted for (M45 proved equivalent
