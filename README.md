@@ -84,7 +84,10 @@ is one Yosys process of 421 s and 5.5 GB. `make formal` runs its 22 proofs in
 2,228 s of processor time and 2.1 GB, and is the longest single step of
 `make test`. The per-landing top-level tests all run on that one build. The
 one-stage latency, the range ends at the small and the large sizes and the
-exact-table stash drain at a full table moved to `make targets`.
+exact-table stash drain at a full table moved to `make targets`. `make coverage`
+on this RTL: lines 99.2% (1,256 of 1,266 points), branches 99.3% (1,563 of
+1,574) and 88 of 88 cover points hit, with the exclusions of
+`dv/coverage/exclusions.txt`.
 
 ## Features
 
@@ -188,7 +191,8 @@ every frame came out once or was counted once as a drop, per-port order,
 every touched stateful word, counter and meter against the model, the ECC
 counters and every TCP and UDP checksum with scapy. The scoreboard matches
 frames by a tag in their padding when a test can drop frames for buffer
-space. The results of `make test` on this RTL are those of the CI run below.
+space. `make test` and `make coverage` on this RTL are reported in the
+known issues, with the CI run.
 
 ## Synthesis
 
