@@ -140,7 +140,10 @@ Second review
      - high
      - Slots already on the path are never read again or chosen, and
        ``PathDistinct_A`` asserts it.
-     - exact ``crowded_slots`` (keys solved to share 12 slots)
+     - exact ``crowded_slots`` (keys solved to share 12 slots); proof
+       ``exact_hitless`` of ``make formal``, which shows that a path of
+       distinct slots written from its empty end never hides an installed
+       key, but takes the distinct slots from the search as given
    * - R3
      - A scrub reads shadow action word 20, firmware writes a new word 20, and
        the scrub write-back restores the old word.
