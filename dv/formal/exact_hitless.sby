@@ -1,12 +1,14 @@
 [tasks]
 write
 search
-cover
+cover_write
+cover_search
 
 [options]
 write: mode bmc
 search: mode bmc
-cover: mode cover
+cover_write: mode cover
+cover_search: mode cover
 depth 5
 
 [engines]
@@ -14,8 +16,9 @@ smtbmc bitwuzla
 
 [script]
 write: read_slang -DSYNTHESIS -G DEPTH=32 -G START_WRITE=1 -I rtl/include rtl/pkg/lgs_pkg.sv rtl/common/lgs_crc32.sv rtl/stage/lgs_stage_pkg.sv rtl/stage/lgs_exact_pkg.sv rtl/stage/lgs_exact_seed.sv rtl/stage/lgs_exact_stash.sv rtl/stage/lgs_exact_lookup.sv rtl/stage/lgs_exact_path.sv rtl/stage/lgs_exact_read.sv rtl/stage/lgs_exact_drain.sv rtl/stage/lgs_exact_write.sv rtl/stage/lgs_exact_engine.sv rtl/stage/lgs_exact_fix.sv rtl/stage/lgs_exact.sv abstract/lgs_secded_enc.sv abstract/lgs_secded_dec.sv abstract/lgs_ram_dp.sv abstract/lgs_exact_hash.sv lgs_exact_hitless_prop.sv --top lgs_exact_hitless_prop
-cover: read_slang -DSYNTHESIS -G DEPTH=32 -G START_WRITE=1 -I rtl/include rtl/pkg/lgs_pkg.sv rtl/common/lgs_crc32.sv rtl/stage/lgs_stage_pkg.sv rtl/stage/lgs_exact_pkg.sv rtl/stage/lgs_exact_seed.sv rtl/stage/lgs_exact_stash.sv rtl/stage/lgs_exact_lookup.sv rtl/stage/lgs_exact_path.sv rtl/stage/lgs_exact_read.sv rtl/stage/lgs_exact_drain.sv rtl/stage/lgs_exact_write.sv rtl/stage/lgs_exact_engine.sv rtl/stage/lgs_exact_fix.sv rtl/stage/lgs_exact.sv abstract/lgs_secded_enc.sv abstract/lgs_secded_dec.sv abstract/lgs_ram_dp.sv abstract/lgs_exact_hash.sv lgs_exact_hitless_prop.sv --top lgs_exact_hitless_prop
+cover_write: read_slang -DSYNTHESIS -G DEPTH=32 -G START_WRITE=1 -I rtl/include rtl/pkg/lgs_pkg.sv rtl/common/lgs_crc32.sv rtl/stage/lgs_stage_pkg.sv rtl/stage/lgs_exact_pkg.sv rtl/stage/lgs_exact_seed.sv rtl/stage/lgs_exact_stash.sv rtl/stage/lgs_exact_lookup.sv rtl/stage/lgs_exact_path.sv rtl/stage/lgs_exact_read.sv rtl/stage/lgs_exact_drain.sv rtl/stage/lgs_exact_write.sv rtl/stage/lgs_exact_engine.sv rtl/stage/lgs_exact_fix.sv rtl/stage/lgs_exact.sv abstract/lgs_secded_enc.sv abstract/lgs_secded_dec.sv abstract/lgs_ram_dp.sv abstract/lgs_exact_hash.sv lgs_exact_hitless_prop.sv --top lgs_exact_hitless_prop
 search: read_slang -DSYNTHESIS -G DEPTH=32 -G START_WRITE=0 -I rtl/include rtl/pkg/lgs_pkg.sv rtl/common/lgs_crc32.sv rtl/stage/lgs_stage_pkg.sv rtl/stage/lgs_exact_pkg.sv rtl/stage/lgs_exact_seed.sv rtl/stage/lgs_exact_stash.sv rtl/stage/lgs_exact_lookup.sv rtl/stage/lgs_exact_path.sv rtl/stage/lgs_exact_read.sv rtl/stage/lgs_exact_drain.sv rtl/stage/lgs_exact_write.sv rtl/stage/lgs_exact_engine.sv rtl/stage/lgs_exact_fix.sv rtl/stage/lgs_exact.sv abstract/lgs_secded_enc.sv abstract/lgs_secded_dec.sv abstract/lgs_ram_dp.sv abstract/lgs_exact_hash.sv lgs_exact_hitless_prop.sv --top lgs_exact_hitless_prop
+cover_search: read_slang -DSYNTHESIS -G DEPTH=32 -G START_WRITE=0 -I rtl/include rtl/pkg/lgs_pkg.sv rtl/common/lgs_crc32.sv rtl/stage/lgs_stage_pkg.sv rtl/stage/lgs_exact_pkg.sv rtl/stage/lgs_exact_seed.sv rtl/stage/lgs_exact_stash.sv rtl/stage/lgs_exact_lookup.sv rtl/stage/lgs_exact_path.sv rtl/stage/lgs_exact_read.sv rtl/stage/lgs_exact_drain.sv rtl/stage/lgs_exact_write.sv rtl/stage/lgs_exact_engine.sv rtl/stage/lgs_exact_fix.sv rtl/stage/lgs_exact.sv abstract/lgs_secded_enc.sv abstract/lgs_secded_dec.sv abstract/lgs_ram_dp.sv abstract/lgs_exact_hash.sv lgs_exact_hitless_prop.sv --top lgs_exact_hitless_prop
 # the free words of the abstract ram and hash are undriven
 setundef -undriven -anyseq
 prep -top lgs_exact_hitless_prop

@@ -363,7 +363,8 @@ module lgs_exact_hitless_prop
   end
 
   // a move of the tracked key on a path of eight moves, a key that changes
-  // its way, and a drain of the tracked key from the stash
+  // its way, a drain of the tracked key from the stash, and outside a write
+  // phase the search of that drain and the cycle that clears its stash entry
   logic [NumWays-1:0] way_copy_q;
 
   always_ff @(posedge clk_i) begin
@@ -371,9 +372,14 @@ module lgs_exact_hitless_prop
   end
 
   always_comb begin
-    cover (first_q && writing && moves == MovesW'(MaxMoves) && expected == 4'd2);
-    cover (check_q[0] && way_copy_q != '0 && way_copy != '0 && way_copy != way_copy_q);
-    cover (first_q && writing && draining && req.key == key_q && step == '0);
+    if (START_WRITE) begin
+      cover (first_q && writing && moves == MovesW'(MaxMoves) && expected == 4'd2);
+      cover (check_q[0] && way_copy_q != '0 && way_copy != '0 && way_copy != way_copy_q);
+      cover (first_q && writing && draining && req.key == key_q && step == '0);
+    end else begin
+      cover (first_q && searching && draining && req.key == key_q);
+      cover (first_q && way_copy != '0 && (stash_copy & stash_leaving) != '0);
+    end
   end
 
   logic unused;
