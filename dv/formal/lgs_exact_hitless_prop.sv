@@ -3,7 +3,7 @@ module lgs_exact_hitless_prop
   import lgs_exact_pkg::*;
   import lgs_stage_pkg::EccExactPorts;
 #(
-    parameter  int unsigned DEPTH       = 32,
+    parameter  int unsigned DEPTH       = 256,
     // start at the first write of a path, or in a search
     parameter  bit          START_WRITE = 1'b1,
     localparam int unsigned IdxW        = $clog2(DEPTH)
