@@ -43,11 +43,16 @@ STAGE_KEYS = {
 
 @dataclass
 class Expect:
-    """Expected response of one descriptor; `allowed` lists statuses the timing can also give."""
+    """Expected response of one descriptor; `allowed` lists statuses the timing can also give.
+
+    With `allowed_when` set, the statuses in `allowed` are accepted only while it returns
+    true, because what allows them may still happen between the call and the response.
+    """
     response: enc.Response
     allowed: set = None
     moves_max: int = 0
     undo: object = None
+    allowed_when: object = None
 
     def check(self, actual):
         want = self.response
@@ -60,6 +65,8 @@ class Expect:
         if actual.status == want.status:
             return actual.moves == want.moves and actual.data == want.data
         if self.allowed and actual.status in self.allowed:
+            if self.allowed_when is not None and not self.allowed_when():
+                return False
             return actual.moves == 0 and actual.data == 0
         return False
 
@@ -90,6 +97,13 @@ class Call:
     @property
     def data(self):
         return self.expects[-1].response.data
+
+
+@dataclass
+class Drain:
+    """Packets of the epoch that a commit replaced, processed after the commit."""
+    old_bit: int
+    packets: int = 0
 
 
 @dataclass
@@ -194,7 +208,7 @@ class Model:
         self.next_id = 0
         self.deferred = False
         self.pending_ctrl = deque()
-        self.packets_since_commit = 0
+        self.drains = []
         self.trace = False
         self.now = 0
         self.ecc = EccCounts()
@@ -212,9 +226,9 @@ class Model:
 
     def commit(self):
         self.finish_load()
+        self.drains = self.drains[-1:] + [Drain(self.epoch & 1)]
         self.epoch = (self.epoch + 1) & EPOCH_MASK
         self._replaced = self.config.load(self.epoch & 1)
-        self.packets_since_commit = 0
         self.loading = [1 + (self.epoch & 1)] * self.num_stages
         if not self.timed_loads:
             self.finish_load()
@@ -271,7 +285,7 @@ class Model:
             self._insert_allowed = None
             self._insert_moves = 0
             words = d.words() if hasattr(d, "words") else list(d)
-            before, since = self.epoch, self.packets_since_commit
+            before, drain = self.epoch, self.drains[-1] if self.drains else None
             rsp = self.controller.execute(words)
             expect = Expect(rsp)
             if rsp.opcode == enc.OP_EXACT_INSERT and self._insert_allowed is not None and rsp.status == enc.ST_OK:
@@ -279,8 +293,13 @@ class Model:
                 expect.moves_max = self._insert_moves
                 stage, key = self._insert_key
                 expect.undo = lambda st=stage, k=key: self.stages[st].exact.undo_insert(k)
-            if rsp.opcode == enc.OP_COMMIT and rsp.status == enc.ST_OK and before and since:
+            # The block may still be draining the previous commit only if packets of the
+            # epoch that it replaced came out of the parser after it. Those can follow
+            # this call when descriptors are pushed back to back, so they are counted
+            # until the response is checked.
+            if rsp.opcode == enc.OP_COMMIT and rsp.status == enc.ST_OK and drain is not None:
                 expect.allowed = {enc.ST_BUSY}
+                expect.allowed_when = lambda d=drain: d.packets > 0
                 expect.undo = lambda b=before, old=self._replaced: self._undo_commit(b, old)
             if self.deferred and rsp.opcode in CTRL_SLOT_OPS and rsp.status is None:
                 self.pending_ctrl[-1] = self.pending_ctrl[-1] + (expect,)
@@ -290,6 +309,7 @@ class Model:
     def _undo_commit(self, before, replaced):
         self.config.restore((before + 1) & 1, replaced)
         self.epoch = before
+        self.drains.pop()
         self.loading = [None] * self.num_stages
 
     def call(self, descriptors):
@@ -337,7 +357,8 @@ class Model:
             pkt.ts_ingress = ts_ingress
         if ts_pipe is not None:
             pkt.ts_pipe = ts_pipe
-        self.packets_since_commit += 1
+        for drain in self.drains:
+            drain.packets += pkt.epoch == drain.old_bit
 
         bank = pkt.epoch
         result = parse(self.config.parser(bank), pkt.frame, pkt.port, pkt.ts_ingress, pkt.epoch)

@@ -284,7 +284,7 @@ def test_busy_commit_changes_nothing():
     m.fw.stage_policy(0, default_action=1)
     m.fw.action_word(0, 1, word(5))
     m.fw.commit()
-    m.packet(0, frame)
+    m.packet(0, frame, epoch=0)
     m.fw.action_word(0, 1, word(6))
     call = m.fw.commit()
     busy = enc.Response(enc.ST_BUSY, opcode=enc.OP_COMMIT)
@@ -295,6 +295,32 @@ def test_busy_commit_changes_nothing():
     assert m.packet(0, frame).egress.tuser.egress_port == 5
     assert m.fw.commit().data == 2
     assert m.packet(0, frame).egress.tuser.egress_port == 6
+
+
+def test_busy_commit_needs_a_packet_of_the_replaced_epoch():
+    m = basic()
+    frame = bytes(Ether(**MAC) / IP() / UDP() / Raw(b"b" * 40))
+    busy = enc.Response(enc.ST_BUSY, opcode=enc.OP_COMMIT)
+    assert not m.fw.commit().expect.check(busy)
+    m.packet(0, frame)
+    assert not m.fw.commit().expect.check(busy)
+    assert m.epoch == 2
+
+
+def test_busy_commit_counts_packets_until_its_response():
+    """Two commits pushed back to back: the packets of the first drain come out after both calls."""
+    m = basic()
+    frame = bytes(Ether(**MAC) / IP() / UDP() / Raw(b"b" * 40))
+    busy = enc.Response(enc.ST_BUSY, opcode=enc.OP_COMMIT)
+    m.fw.commit()
+    first, second = m.execute(enc.commit() + enc.commit())
+    assert (first.response.data, second.response.data) == (2, 3)
+    assert not second.check(busy)
+    m.packet(0, frame, epoch=1)
+    assert second.check(busy)
+    second.accept(busy)
+    assert m.epoch == 2
+    assert m.fw.commit().data == 3
 
 
 def test_exact_insert_full_needs_a_full_stash():
