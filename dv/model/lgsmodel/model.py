@@ -213,6 +213,7 @@ class Model:
         self.now = 0
         self.ecc = EccCounts()
         self.loading = [None] * self.num_stages
+        self.applied = [False] * self.num_stages
         self.fw = Firmware(self.call)
 
     # controller backend
@@ -230,28 +231,35 @@ class Model:
         self.epoch = (self.epoch + 1) & EPOCH_MASK
         self._replaced = self.config.load(self.epoch & 1)
         self.loading = [1 + (self.epoch & 1)] * self.num_stages
+        self.applied = [False] * self.num_stages
         if not self.timed_loads:
             self.finish_load()
         return self.epoch
 
     def finish_load(self, stages=None):
-        """The action words of a commit reach the bank copy of each stage in stages (all if None).
+        """The commit load of each stage in stages (all if None) has ended."""
+        for number in range(self.num_stages) if stages is None else stages:
+            self.apply_load(number)
+            self.loading[number] = None
+
+    def apply_load(self, number):
+        """The action words of the open load reach the bank copy of one stage.
 
         The load corrects a single-bit error of a shadow word and keeps an uncorrectable one
-        uncorrectable in the bank.
+        uncorrectable in the bank. The load stays open, so that a later scrub read can still
+        fall inside it.
         """
-        for number in range(self.num_stages) if stages is None else stages:
-            bank = self.loading[number]
-            if bank is None:
-                continue
-            self.loading[number] = None
-            kinds = self.stages[number].faults.kind
-            for word in range(S.ACTION_WORDS):
-                kind = kinds.get((ecc.ACTION, ecc.action_index(0, word)))
-                if kind == ecc.DBE:
-                    kinds[(ecc.ACTION, ecc.action_index(bank, word))] = kind
-                else:
-                    kinds.pop((ecc.ACTION, ecc.action_index(bank, word)), None)
+        bank = self.loading[number]
+        if bank is None or self.applied[number]:
+            return
+        self.applied[number] = True
+        kinds = self.stages[number].faults.kind
+        for word in range(S.ACTION_WORDS):
+            kind = kinds.get((ecc.ACTION, ecc.action_index(0, word)))
+            if kind == ecc.DBE:
+                kinds[(ecc.ACTION, ecc.action_index(bank, word))] = kind
+            else:
+                kinds.pop((ecc.ACTION, ecc.action_index(bank, word)), None)
 
     def load_pending(self):
         return any(bank is not None for bank in self.loading)
@@ -407,8 +415,11 @@ class Model:
             bank = self.loading[st.number]
             where = LOAD_AFTER if load is None or bank is None else load[st.number]
             where = {where} if isinstance(where, str) else set(where)
-            if LOAD_AFTER in where:
+            # a read that may still fall inside leaves the load open for the slots behind it
+            if where == {LOAD_AFTER}:
                 self.finish_load([st.number])
+            elif LOAD_AFTER in where:
+                self.apply_load(st.number)
             if where == {LOAD_INSIDE}:
                 st.scrub(index, skip=(0, bank))
             elif LOAD_INSIDE in where:

@@ -6,6 +6,7 @@ from lgsmodel import Model, ecc
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
+from lgsmodel.model import LOAD_AFTER, LOAD_INSIDE
 from tests.cases import basic_graph as G
 
 FRAME = bytes(Ether(**G.MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=5, dport=6) / Raw(b"e" * 20))
@@ -143,3 +144,24 @@ def test_commit_corrects_shadow_errors_and_keeps_uncorrectable_ones():
     assert kinds.get((ecc.ACTION, ecc.action_index(0, ACTION))) == ecc.SBE
     m.packet(0, FRAME)
     assert counts(m) == (0, 0)
+
+
+def test_scrub_reads_at_the_end_of_a_timed_load():
+    """A read that may fall after the load leaves it open, so the next read may still fall inside."""
+    m = counting_model()
+    m.timed_loads = True
+    bank = 1 + ((m.epoch + 1) & 1)
+    for word in (4, 5, 6):
+        m.stages[1].plant(ecc.ACTION, ecc.action_index(0, word), ecc.SBE)
+    m.stages[1].plant(ecc.ACTION, ecc.action_index(bank, 5), ecc.SBE)
+    m.fw.commit()
+    inside, edge, after = {LOAD_INSIDE}, {LOAD_INSIDE, LOAD_AFTER}, {LOAD_AFTER}
+    m.scrub_slot(4, [inside, inside])
+    assert m.ecc.range() == ((0, 0), (0, 0))
+    m.scrub_slot(5, [inside, edge])
+    assert m.load_pending() and m.ecc.range() == ((0, 1), (0, 0))
+    assert (ecc.ACTION, ecc.action_index(bank, 5)) not in m.stages[1].faults.kind
+    m.scrub_slot(6, [inside, edge])
+    assert m.ecc.range() == ((0, 2), (0, 0))
+    m.scrub_slot(4, [after, after])
+    assert not m.load_pending() and m.ecc.range() == ((1, 3), (0, 0))
