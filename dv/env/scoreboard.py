@@ -1,6 +1,7 @@
 from collections import deque
 from dataclasses import dataclass
 
+import cocotb
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
@@ -52,7 +53,9 @@ class Scoreboard:
     A scrub slot during a commit waits until the first packet of the new epoch or the commit's
     response bounds the load, and each stage's read of the action copies is then placed
     before, inside or after the load. A read that the bounds cannot place counts as a
-    possible event.
+    possible event. A scrub slot that leaves the parser before any commit still waits until
+    its last stage has read the action copies, because a commit pushed in the meantime can
+    start its load ahead of the reads of the later stages.
     """
 
     def __init__(self, harness, model, sources, sinks, monitor, scapy_check=True):
@@ -70,6 +73,7 @@ class Scoreboard:
         self.unresolved = {}
         self.tags = [{} for _ in range(4)]
         self.load = None
+        self.wake_cycle = None
         self.eop_cycle = {}
         self.latency = []
         self.received = [0] * 4
@@ -95,6 +99,8 @@ class Scoreboard:
             for expect in expects:
                 if expect.response.opcode == enc.OP_COMMIT and expect.response.status == enc.ST_OK:
                     expect.check = self._noting_answer(expect.check)
+                elif expect.response.status is None:
+                    expect.check = self._settling(expect)
             return expects
 
         model.execute = execute_noting_commits
@@ -134,16 +140,18 @@ class Scoreboard:
         self.pending.append(item)
         self._advance()
 
-    def _ready(self, item):
+    def _ready(self, item, settle=False):
         slot = item.slot
         if slot.kind == SLOT_SCRUB:
-            return self._load_bounded() or not self.model.load_pending()
+            if self.model.load_pending():
+                return self._load_bounded()
+            return settle or self.harness.cycle > self._last_read(slot)
         if slot.kind in FRAME_SLOTS and self.tag is not None and slot.kind != SLOT_DROP:
             return item.pkt_id is not None or item.unknown
         return True
 
-    def _advance(self, flush=False):
-        while self.pending and (flush or self._ready(self.pending[0])):
+    def _advance(self, flush=False, settle=False):
+        while self.pending and (flush or self._ready(self.pending[0], settle)):
             item = self.pending.popleft()
             slot = item.slot
             if slot.kind in FRAME_SLOTS:
@@ -152,6 +160,30 @@ class Scoreboard:
                 self._ctrl_slot(slot)
             else:
                 self.model.scrub_slot(slot.index, self._load_places(slot))
+
+        # a scrub slot held for its reads needs a wake-up, because no other event may come
+        if self.pending and not flush:
+            self._wake_for(self.pending[0])
+
+    def _last_read(self, slot):
+        """Harness cycle after which no commit executed later can load under the slot's reads."""
+        last_stage = self.model.num_stages - 1
+        return slot.cycle + 1 + STAGE_CYCLES * last_stage + ACTION_READ + READ_DOUBT + 2 * last_stage + 2
+
+    def _wake_for(self, item):
+        """Run the queue again once a scrub slot at its front has passed its last read."""
+        if item.slot.kind != SLOT_SCRUB or self.model.load_pending():
+            return
+        cycle = self._last_read(item.slot) + 1
+        if self.wake_cycle is None or self.wake_cycle > cycle:
+            self.wake_cycle = cycle
+            cocotb.start_soon(self._wake(cycle))
+
+    async def _wake(self, cycle):
+        await self.harness.cycles(max(cycle - self.harness.cycle, 1))
+        if self.wake_cycle == cycle:
+            self.wake_cycle = None
+        self._advance()
 
     def _packet_slot(self, item):
         slot = item.slot
@@ -225,8 +257,20 @@ class Scoreboard:
 
     def _load_started(self, epoch):
         """The model executed a commit, so its load starts no earlier than now."""
+        stacked = self.load is not None and self.load["answered"] is None
         self.load = {"new_bit": epoch & 1, "issued": self.harness.cycle, "answered": None,
-                     "last_old": None, "first_new": None}
+                     "last_old": None, "first_new": None, "stacked": stacked}
+
+    def _settling(self, expect):
+        """A control slot's response can be read while a scrub slot ahead of it still waits
+        for its last read, which has then passed, so the queue is run up to the slot."""
+        check = expect.check
+
+        def settling(actual):
+            if expect.response.status is None:
+                self._advance(settle=True)
+            return check(actual)
+        return settling
 
     def _noting_answer(self, check):
         """The commit's response is read after its switch, which follows the load."""
@@ -266,6 +310,9 @@ class Scoreboard:
         load = self.load
         if load is None or not self.model.load_pending():
             return None
+        if load["stacked"]:
+            self.error(f"scrub slot {slot.index} during a commit pushed behind another unanswered "
+                       "one, whose loads the scoreboard cannot place")
         offset = slot.cycle - slot.ts_pipe
         lows = [load["issued"] - offset - 2]
         if load["last_old"] is not None:
@@ -471,6 +518,7 @@ class Scoreboard:
         for tags in self.tags:
             tags.clear()
         self.load = None
+        self.wake_cycle = None
         self.eop_cycle.clear()
         self.received = [0] * 4
         self.last_stamp = [None] * 4
