@@ -30,6 +30,36 @@ class Axil:
         self.log.append(("W", address, value, int(rsp.resp)))
         return int(rsp.resp)
 
+    def init_writes(self, writes):
+        """Queue (address, value) writes back to back, in order, without waiting for them."""
+        return [(address, value,
+                 self.master.init_write(address, (value & 0xFFFFFFFF).to_bytes(4, "little")))
+                for address, value in writes]
+
+    async def write_done(self, write):
+        """Resp of a write queued by init_writes."""
+        address, value, event = write
+        await event.wait()
+        resp = int(event.data.resp)
+        self.log.append(("W", address, value, resp))
+        return resp
+
+    async def write_many(self, writes):
+        """Issue (address, value) writes back to back, in order; return their resps."""
+        return [await self.write_done(write) for write in self.init_writes(writes)]
+
+    async def read_many_ok(self, addresses):
+        """Issue reads back to back, in order; return their data, every resp being OKAY."""
+        events = [self.master.init_read(address, 4) for address in addresses]
+        out = []
+        for address, event in zip(addresses, events):
+            await event.wait()
+            data, resp = int.from_bytes(event.data.data, "little"), int(event.data.resp)
+            self.log.append(("R", address, data, resp))
+            assert resp == regs.RESP_OKAY, f"read 0x{address:04x}: resp {resp}"
+            out.append(data)
+        return out
+
     async def read_ok(self, address):
         data, resp = await self.read(address)
         assert resp == regs.RESP_OKAY, f"read 0x{address:04x}: resp {resp}"

@@ -1,3 +1,7 @@
+from collections import deque
+
+import cocotb
+from cocotb.triggers import Event, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel.calls import Calls
 
@@ -39,12 +43,20 @@ class Lgs:
     async def push(self, descriptor):
         """Write the four words of one descriptor; return the resp of the fourth write."""
         words = descriptor.words() if isinstance(descriptor, enc.Descriptor) else list(descriptor)
-        for word in words[:3]:
-            await self.axil.write_ok(regs.CMD_DATA, word)
-        resp = await self.axil.write(regs.CMD_DATA, words[3])
-        if resp == regs.RESP_SLVERR:
-            self.overflows += 1
-        return resp
+        return (await self.push_many([words]))[0]
+
+    async def push_many(self, descriptors):
+        """Write the words of several descriptors back to back; return each fourth write's resp."""
+        writes = [(regs.CMD_DATA, word) for words in descriptors for word in words]
+        resps = await self.axil.write_many(writes)
+        out = []
+        for first in range(0, len(resps), 4):
+            assert resps[first:first + 3] == [regs.RESP_OKAY] * 3, \
+                f"descriptor word writes got resps {resps[first:first + 3]}"
+            if resps[first + 3] == regs.RESP_SLVERR:
+                self.overflows += 1
+            out.append(resps[first + 3])
+        return out
 
     async def pop(self, read_data=True, limit=100000):
         """Wait for the head response, read it and pop it.
@@ -57,7 +69,7 @@ class Lgs:
                 break
         else:
             raise CommandFailed("no response")
-        data = [await self.read(address) for address in regs.RSP_DATA] if read_data else [0] * 4
+        data = await self.axil.read_many_ok(regs.RSP_DATA) if read_data else [0] * 4
         await self.write(regs.RSP_POP, 0)
         return enc.decode_response(status, data)
 
@@ -81,12 +93,52 @@ class Lgs:
             for d in items[first:first + batch]:
                 words = d.words() if isinstance(d, enc.Descriptor) else list(d)
                 expect = self.model.execute([words])[0] if self.model is not None else None
-                resp = await self.push(words)
-                assert resp == regs.RESP_OKAY, f"descriptor write got resp {resp}"
                 pending.append((words, expect))
+            resps = await self.push_many([words for words, _ in pending])
+            assert resps == [regs.RESP_OKAY] * len(pending), f"descriptor writes got resps {resps}"
             for words, expect in pending:
                 rsp = await self.pop(read_data=(words[0] & 0xFF) != enc.OP_ARG)
                 responses.append(self._check(words, expect, rsp))
+        return responses
+
+    async def stream(self, descriptors, window=16):
+        """Execute descriptors with their words and the response reads both at the port's full rate.
+
+        The words go out as soon as fewer than `window` descriptors are unanswered, while
+        the responses are read and popped in order, each head with five reads issued back to
+        back. Return the responses.
+        """
+        items = self._tagged(list(descriptors))
+        unanswered = deque()
+        room = Event()
+        responses = []
+
+        async def push_all():
+            for d in items:
+                while len(unanswered) >= window:
+                    room.clear()
+                    await room.wait()
+                words = d.words() if isinstance(d, enc.Descriptor) else list(d)
+                expect = self.model.execute([words])[0] if self.model is not None else None
+                writes = self.axil.init_writes([(regs.CMD_DATA, word) for word in words])
+                unanswered.append((words, expect, writes))
+
+        pusher = cocotb.start_soon(push_all())
+        for _ in items:
+            while not unanswered:
+                await RisingEdge(self.axil.dut.clk)
+            words, expect, writes = unanswered[0]
+            while True:
+                status, *data = await self.axil.read_many_ok((regs.RSP_STATUS,) + regs.RSP_DATA)
+                if status & RSP_VALID:
+                    break
+            await self.write(regs.RSP_POP, 0)
+            resps = [await self.axil.write_done(write) for write in writes]
+            assert resps == [regs.RESP_OKAY] * 4, f"descriptor words got resps {resps}"
+            unanswered.popleft()
+            room.set()
+            responses.append(self._check(words, expect, enc.decode_response(status, data)))
+        await pusher
         return responses
 
     def _check(self, words, expect, rsp):
