@@ -1,11 +1,18 @@
+import random
+from collections import Counter
+
 import cocotb
 import env  # noqa: F401, before the model imports
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 from lgsmodel import encoder as enc
+from lgsmodel import phv as P
+from lgsmodel import stage as S
 from lgsmodel.encoder import Descriptor
 
+import setups
 from env import mac, regs
 from env.top import Env
+from env.traffic import FrameMaker
 
 WATCHDOG = 400000
 KEY = bytes(range(0x10, 0x20))
@@ -235,3 +242,99 @@ async def commit_during_commit(dut):
     await e.lgs.wait_commit_done()
     await e.finish()
     assert second.status == enc.ST_BUSY, "no commit was ever seen in progress at the ports"
+
+
+class ChannelActivity:
+    """Cycles in which the AXI4-Lite write and read address channels carry a valid request."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.running = True
+        self.both = 0
+        self.cycles = 0
+        self.longest = {"aw": 0, "ar": 0}
+        self.handshakes = {"aw": 0, "ar": 0}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        run = {"aw": 0, "ar": 0}
+        while self.running:
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            self.cycles += 1
+            valid = {name: int(getattr(self.dut, f"s_axil_{name}valid").value) for name in run}
+            for name in run:
+                run[name] = run[name] + 1 if valid[name] else 0
+                self.longest[name] = max(self.longest[name], run[name])
+                self.handshakes[name] += valid[name] and int(getattr(self.dut, f"s_axil_{name}ready").value)
+            self.both += valid["aw"] and valid["ar"]
+
+
+@cocotb.test()
+async def firmware_traffic_at_full_rate(dut):
+    """Descriptor words and response reads back to back on both channels, under traffic on every
+    port: exact inserts and deletes, register and counter reads, shadow writes and a commit."""
+    e = Env(dut, WATCHDOG)
+    await e.start()
+    lgs, calls = e.lgs, e.lgs.calls
+    rng = random.Random(61)
+    await setups.load(lgs, setups.parse_graph)
+    await setups.load(lgs, setups.lookup_program, 1)
+    await setups.load(lgs, setups.register_program, 1)
+    maker = FrameMaker(61)
+    frames = [maker.sized(64 + 8 * i) for i in range(12)]
+    for number, frame in enumerate(frames[:8]):
+        key = setups.exact_key(setups.flow_of(frame))
+        assert (await lgs.exact_insert(0, key, setups.ACT_EGRESS, number % 4))[0] == enc.ST_OK
+    assert await lgs.commit() == 1
+    await lgs.wait_commit_done()
+    await lgs.write(regs.SCRUB_INTERVAL, 5)
+
+    # traffic on every port for the whole stream
+    running = True
+
+    async def traffic():
+        while running:
+            await FallingEdge(dut.clk)
+            for source in e.sources:
+                if len(source.queue) < 2:
+                    source.send(mac.good(rng.choice(frames)), gap=rng.randrange(2, 8))
+
+    cocotb.start_soon(traffic())
+    await e.harness.cycles(200)
+
+    # new-epoch hits also set the queue
+    egress_queue = S.action_word([
+        S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src_kind=S.SRC_ACTION_DATA),
+        S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src=5)])
+    keys = [rng.getrandbits(128) for _ in range(24)]
+    descriptors = []
+    for number, key in enumerate(keys[:12]):
+        descriptors += calls.exact_insert(0, key, setups.ACT_EGRESS, number % 4)
+        descriptors += calls.reg_read(1, number % 2, setups.REGISTER_INDEX)
+    descriptors += calls.counter_read(1, setups.REGISTER_INDEX)
+    descriptors += calls.action_word(0, setups.ACT_EGRESS, egress_queue)
+    descriptors += calls.commit()
+    for number, key in enumerate(keys[12:]):
+        descriptors += calls.exact_insert(0, key, setups.ACT_EGRESS, number % 4)
+        descriptors += calls.exact_delete(0, keys[number])
+        descriptors += calls.reg_read(1, 0, setups.REGISTER_INDEX)
+    descriptors += calls.counter_read(1, setups.REGISTER_INDEX, clear=True)
+    activity = ChannelActivity(dut)
+    responses = await lgs.stream(descriptors)
+    activity.running = False
+    running = False
+
+    answers = Counter((rsp.opcode, rsp.name) for rsp in responses)
+    moves = sum(rsp.moves for rsp in responses if rsp.opcode == enc.OP_EXACT_INSERT)
+    dut._log.info("%d descriptors in %d cycles, answers by opcode %s, %d cuckoo moves",
+                  len(responses), activity.cycles, dict(answers), moves)
+    dut._log.info("longest runs of valid requests %s cycles, both channels valid in %d cycles, "
+                  "handshakes %s", activity.longest, activity.both, activity.handshakes)
+    commit = [rsp for rsp in responses if rsp.opcode == enc.OP_COMMIT]
+    assert len(commit) == 1 and commit[0].data == 2, f"commit in the stream answered {commit}"
+    assert activity.longest["aw"] >= 8, "no two descriptors written back to back"
+    assert activity.longest["ar"] >= 5, "no response read with its five reads back to back"
+    assert activity.both > 0, "descriptor writes and response reads never overlapped"
+    await lgs.write(regs.SCRUB_INTERVAL, 0)
+    await e.finish()
