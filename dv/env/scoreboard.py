@@ -259,7 +259,7 @@ class Scoreboard:
         """The model executed a commit, so its load starts no earlier than now."""
         stacked = self.load is not None and self.load["answered"] is None
         self.load = {"new_bit": epoch & 1, "issued": self.harness.cycle, "answered": None,
-                     "last_old": None, "first_new": None, "stacked": stacked}
+                     "first_new": None, "stacked": stacked}
 
     def _settling(self, expect):
         """A control slot's response can be read while a scrub slot ahead of it still waits
@@ -292,8 +292,6 @@ class Scoreboard:
         if slot.epoch & 1 == load["new_bit"]:
             load["first_new"] = slot.ts_ingress
             self._advance()
-        elif load["last_old"] is None or slot.ts_ingress > load["last_old"]:
-            load["last_old"] = slot.ts_ingress
 
     def _load_bounded(self):
         load = self.load
@@ -302,10 +300,10 @@ class Scoreboard:
     def _load_places(self, slot):
         """Where each stage's read of the action copies falls against the open commit load.
 
-        In block cycles, the load pulse comes no earlier than the commit's execution and the
-        last admission of the old epoch (a frame admitted in the cycle of the pulse keeps the
-        old epoch), and its 258 busy cycles end before the first admission of the new epoch
-        and before the commit's response is read.
+        In block cycles, the load pulse comes no earlier than the commit's execution, and its
+        258 busy cycles end before the first admission of the new epoch and before the
+        commit's response is read. The last admission of the old epoch bounds nothing, because
+        the parser may admit old-epoch frames while the stages load.
         """
         load = self.load
         if load is None or not self.model.load_pending():
@@ -314,10 +312,7 @@ class Scoreboard:
             self.error(f"scrub slot {slot.index} during a commit pushed behind another unanswered "
                        "one, whose loads the scoreboard cannot place")
         offset = slot.cycle - slot.ts_pipe
-        lows = [load["issued"] - offset - 2]
-        if load["last_old"] is not None:
-            lows.append(load["last_old"])
-        earliest = max(lows)
+        earliest = load["issued"] - offset - 2
         ends = []
         if load["first_new"] is not None:
             ends.append(load["first_new"])
