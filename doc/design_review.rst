@@ -271,13 +271,19 @@ the changed plan only.
      - The parser pauses dispatch at a commit until old-epoch frames have
        left it, about 108 cycles behind a budget frame.
      - medium
-     - Kept. The parser format document states the pause and its bound of
-       337 cycles with frames of at most 32 steps.
-     - parse ``test_commit_beside_budget_frames`` (four commits with 8-step
-       and budget frames in flight, pauses of 45 to 120 cycles),
-       ``test_commit_pause``; top level ``tb_targets.latency_commit`` at eight
-       stages (pause and latency of frames around a commit under line-rate
-       traffic, figures in the README)
+     - Kept, and the pause does not include the copy of the action words. The
+       stages and the deparser load their idle bank first while the parser
+       still admits old-epoch frames, and only then does the parser pause,
+       drain and copy. The interface manual bounds the pause by the longest
+       parse in flight plus 2 cycles, and the parser format document bounds
+       that parse by 337 cycles with frames of at most 32 steps.
+     - ctrl ``test_commit_epochs`` (order of the load, the parser's load and
+       the switch, frames admitted during the copy); parse
+       ``test_commit_beside_budget_frames`` (four commits with 8-step and
+       budget frames in flight, each pause against the longest parse in
+       flight), ``test_commit_pause``; top level ``tb_targets.latency_commit``
+       at eight stages and ``tb_e2e.commit_with_packets_in_stages`` (old-epoch
+       packets in the stages at the switch)
    * - DR18
      - Frames queue behind an engine that holds a budget frame, so 8-step
        frames of other ports wait 21 to 36 cycles for a step slot.

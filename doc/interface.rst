@@ -590,21 +590,41 @@ packet reads the bank given by bit 0 of the epoch number that it was admitted
 with, from the parser to the deparser, and keeps that epoch even when a commit
 happens while it is in flight.
 
-``OpCommit`` copies the shadow into the bank that no packet uses, then switches
-admission to the new epoch and answers StOk with the new epoch number in data
-bits [15:0]. Consecutive commits therefore return consecutive numbers, the first
-commit after reset returning 1. The copy takes a little over 256 cycles, because
-the action words are copied one per cycle. The parser pauses admission from
-the start of the copy until the switch. In that time its frames of the
-previous epoch leave it and it replaces its own configuration, and it cannot
-resume earlier because a frame admitted before the switch would carry the
-previous epoch with the new parse configuration. A commit therefore adds the
-whole copy time to the latency of the frames waiting at the ports. After the
-switch the
-commit stays in progress (``STATUS.COMMIT_ACTIVE``) until no packet of the
-previous epoch remains in the pipeline. The engine executes other commands in
-the meantime, but a second ``OpCommit`` that arrives before the drain has
-finished is answered with StBusy and changes nothing.
+``OpCommit`` makes the shadow active in three steps:
+
+1. The stages and the deparser copy the shadow into the bank that no packet
+   uses. The action words are copied one per cycle, so this step takes 258
+   cycles. The parser keeps admitting frames of the current epoch meanwhile,
+   and those frames read the other bank.
+2. The parser stops admission, waits until every frame it has admitted has
+   left it, and copies its own shadow into its single active copy.
+3. Admission resumes with the new epoch, and the command answers StOk with
+   the new epoch number in data bits [15:0].
+
+Consecutive commits therefore return consecutive numbers, the first commit
+after reset returning 1. Every frame admitted before step 3, including the
+frames admitted during step 1, is an old-epoch frame and uses the old
+configuration in every unit, and every frame admitted after it uses the new
+one.
+
+Only step 2 pauses admission. The pause is bounded by the frames that are in
+the parser when it starts, and not by the copy of step 1. The first frame of
+the new epoch has a ``ts_ingress`` at most three cycles after the pipeline
+time stamp (``ts_pipe``, taken when a slot leaves the parser) of the last
+old-epoch packet, drop token or punt. Measured from the ``ts_ingress`` of the
+last old-epoch frame to that of the first new-epoch frame, the pause is
+therefore at most the parse time of the longest frame in flight plus 2
+cycles, where the parse time of a frame is its ``ts_pipe`` + 1 minus its
+``ts_ingress`` and a frame is in flight when its ``ts_pipe`` is not below the
+``ts_ingress`` of the last old-epoch frame. The bound assumes that frames wait
+at the ports, and it holds at every stage count. The parser format document
+bounds the parse time of the frames in flight.
+
+After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
+no packet of the previous epoch remains in the pipeline. Packets are counted
+per bank from admission to the deparser (``INFLIGHT``). The engine executes
+other commands in the meantime, but a second ``OpCommit`` that arrives before
+the drain has finished is answered with StBusy and changes nothing.
 
 Shadow writes issued while a commit is draining go to the shadow only and are
 made active by the next commit.

@@ -359,7 +359,7 @@ The dispatcher decides at most one admission per cycle. A port is eligible
 when all of the following hold:
 
 * ``enable_i`` was asserted in the cycle before, no commit has paused
-  admission and ``commit_i.load`` is not asserted,
+  admission and ``commit_i.parse_load`` is not asserted,
 * its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
 * the port holds fewer contexts than its share,
@@ -419,28 +419,31 @@ and every other field except ``ts_pipe`` is zero.
 Commit
 ^^^^^^
 
-A ``commit_i.load`` pulse pauses admission and asserts ``commit_busy_o`` from
-the next cycle. The parser keeps one active copy of its configuration, so it
-waits until the frames admitted before the pulse have left it. In the first
-cycle with ``commit_busy_o`` asserted, no context in use and no admission
-pending, the shadow copy of all three targets is copied into the active copy,
-and ``commit_busy_o`` is deasserted in the cycle after. A frame popped in the
-cycle of the load pulse is parsed with the old configuration. Admission
-resumes with a decision in the cycle after ``commit_i.switch_epoch``, so the
-first frame parsed with the new configuration carries the new epoch bit.
-Configuration beats may arrive at any time and change the shadow copy only.
+The parser ignores ``commit_i.load``, which loads the banks of the stages and
+the deparser, and keeps admitting frames while they copy. A
+``commit_i.parse_load`` pulse then pauses admission and asserts
+``commit_busy_o`` from the next cycle. The parser keeps one active copy of its
+configuration, so it waits until the frames admitted before the pulse have
+left it. In the first cycle with ``commit_busy_o`` asserted, no context in use
+and no admission pending, the shadow copy of all three targets is copied into
+the active copy, and ``commit_busy_o`` is deasserted in the cycle after. A
+frame popped in the cycle of the ``parse_load`` pulse is parsed with the old
+configuration. Admission resumes with a decision in the cycle after
+``commit_i.switch_epoch``, so the first frame parsed with the new
+configuration carries the new epoch bit. Configuration beats may arrive at any
+time and change the shadow copy only.
 
-The pause lasts as long as the slowest frame in flight at the load. Such a
-frame waits for its window. Because no frame is admitted during the pause, its
-engine then holds at most six frames of up to 32 steps, and since the engine
-takes a step in every cycle in which one of them is ready, all of them end
-within 192 cycles. The frame then takes 9 cycles for the extract pipeline and
-the output arbiter, and its slot leaves after those of the older frames of
-its port, one every two cycles at worst for 48 contexts. With every window
-word granted within 10 cycles of its request, the pause is therefore at most
-40 + 192 + 9 + 96 = 337 cycles from the load pulse to the deassertion of
-``commit_busy_o``. With frames of at most eight steps it is
-far shorter, because no frame holds a step slot for more than 24 cycles.
+The pause lasts as long as the slowest frame in flight at the ``parse_load``
+pulse. Such a frame waits for its window. Because no frame is admitted during
+the pause, its engine then holds at most six frames of up to 32 steps, and
+since the engine takes a step in every cycle in which one of them is ready,
+all of them end within 192 cycles. The frame then takes 9 cycles for the
+extract pipeline and the output arbiter, and its slot leaves after those of
+the older frames of its port, one every two cycles at worst for 48 contexts.
+With every window word granted within 10 cycles of its request, the pause is
+therefore at most 40 + 192 + 9 + 96 = 337 cycles from the ``parse_load`` pulse
+to the deassertion of ``commit_busy_o``. With frames of at most eight steps it
+is far shorter, because no frame holds a step slot for more than 24 cycles.
 
 Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^

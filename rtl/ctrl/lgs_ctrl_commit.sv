@@ -32,7 +32,9 @@ module lgs_ctrl_commit
     CommitIdle,
     CommitLoad,
     CommitSettle,
-    CommitWaitBusy,
+    CommitCopy,
+    CommitParse,
+    CommitParseWait,
     CommitDrain
   } commit_state_e;
 
@@ -47,6 +49,8 @@ module lgs_ctrl_commit
 
   assign old_bank_empty = inflight_q[~epoch_q[0]] == '0;
 
+  // the stages and the deparser copy first while the parser still admits old-epoch frames,
+  // then the parser pauses, drains and copies, and the epoch switches
   always_comb begin
     state_d = state_q;
     commit_d = '0;
@@ -60,8 +64,15 @@ module lgs_ctrl_commit
         end
       end
       CommitLoad: state_d = CommitSettle;
-      CommitSettle: state_d = CommitWaitBusy;
-      CommitWaitBusy: begin
+      CommitSettle: state_d = CommitCopy;
+      CommitCopy: begin
+        if (!commit_busy_i) begin
+          commit_d.parse_load = 1'b1;
+          state_d = CommitParse;
+        end
+      end
+      CommitParse: state_d = CommitParseWait;
+      CommitParseWait: begin
         if (!commit_busy_i) begin
           commit_d.switch_epoch = 1'b1;
           state_d = CommitDrain;
@@ -124,7 +135,8 @@ module lgs_ctrl_commit
   assign inflight_o = inflight_q;
 
   `LGS_ASSERT_NEVER(StartWhileActive_A, start_i && state_q != CommitIdle, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(LoadAndSwitch_A, commit_q.load && commit_q.switch_epoch, clk_i, !rst_ni)
+  `LGS_ASSERT(OnePulse_A, $onehot0({commit_q.load, commit_q.parse_load, commit_q.switch_epoch}),
+              clk_i, !rst_ni)
   `LGS_ASSERT(LoadTargetsIdleBank_A, commit_q.load |-> commit_q.bank != epoch_q[0], clk_i, !rst_ni)
 
 endmodule

@@ -16,7 +16,7 @@ module lgs_parse_dispatch
     input  logic                                        epoch_i,
     input  logic             [   TimeW-1:0]             time_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    // the parser keeps one active copy, so the bank of a load is not needed
+    // the parser keeps one active copy and copies it at parse_load, not at load
     input  lgs_commit_t                                 commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                                        commit_busy_o,
@@ -90,7 +90,7 @@ module lgs_parse_dispatch
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DispRun:   if (commit_i.load) state_d = DispDrain;
+      DispRun:   if (commit_i.parse_load) state_d = DispDrain;
       DispDrain: if (empty) state_d = DispHold;
       DispHold:  if (commit_i.switch_epoch) state_d = DispRun;
       default:   state_d = DispRun;
@@ -200,7 +200,7 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_q && (state_q == DispRun) && !commit_i.load && desc_valid_q[p] &&
+      eligible[p] = enable_q && (state_q == DispRun) && !commit_i.parse_load && desc_valid_q[p] &&
                     ctx_ok &&
                     (credit_q[p] != '0) &&
                     (in_use_q[p] < CtxCountW'(share_i[p])) &&

@@ -135,7 +135,7 @@ class Struct:
 
 CFG = Struct(("valid", 1), ("stage", 4), ("target", 5), ("index", 16), ("chunk", 5), ("last", 1),
              ("data", 96))
-COMMIT = Struct(("load", 1), ("bank", 1), ("switch", 1))
+COMMIT = Struct(("parse_load", 1), ("load", 1), ("bank", 1), ("switch", 1))
 CTRL_REQ = Struct(("scrub", 1), ("stage", 4), ("op", 4), ("array", 1), ("clear", 1), ("index", 16),
                   ("operand", 256))
 CTRL_RSP = Struct(("valid", 1), ("status", 4), ("data", 128))
@@ -253,6 +253,7 @@ class Env:
         self.tbl_ready_prob = 0.7
         self.tbl_latency = (5, 64)
         self.busy_cycles = (0, 10)
+        self.parse_busy_cycles = (0, 10)
         self.ctrl_hold = False
         self.clear_logs()
         self._axil = None
@@ -419,10 +420,12 @@ class Env:
                 self.cfg_beats.append(dict(cfg, cycle=c))
 
             commit = COMMIT.unpack(int(d.commit.value))
-            if commit["load"] or commit["switch"]:
-                self.commits.append(dict(commit, cycle=c, epoch_bank=int(d.epoch_bank.value)))
-            if commit["load"]:
-                lo, hi = self.busy_cycles
+            if commit["load"] or commit["parse_load"] or commit["switch"]:
+                self.commits.append(dict(commit, cycle=c, epoch_bank=int(d.epoch_bank.value),
+                                         busy=c <= self.busy_until))
+            # the stages' copy after load, the parser's drain after parse_load
+            if commit["load"] or commit["parse_load"]:
+                lo, hi = self.busy_cycles if commit["load"] else self.parse_busy_cycles
                 length = self.rng.randint(lo, hi)
                 if length:
                     self.busy_until = c + length

@@ -507,24 +507,56 @@ async def test_response_fifo_full_waits(dut):
 async def test_commit_epochs(dut):
     async def body(env):
         env.busy_cycles = (0, 300)
+        env.parse_busy_cycles = (0, 120)
         epoch = 0
-        for _ in range(4):
+        for _ in range(6):
             bank_before = epoch & 1
             env.clear_logs()
             rsp = await env.commit()
             epoch += 1
             assert rsp["status"] == ST_OK and rsp["data"] == epoch
             loads = [c for c in env.commits if c["load"]]
+            parse_loads = [c for c in env.commits if c["parse_load"]]
             switches = [c for c in env.commits if c["switch"]]
-            assert len(loads) == 1 and len(switches) == 1
-            load, switch = loads[0], switches[0]
-            assert load["bank"] == 1 - bank_before
-            assert switch["cycle"] >= load["cycle"] + 2
-            if env.busy_log:
-                assert switch["cycle"] > max(env.busy_log)
-            assert switch["epoch_bank"] == epoch & 1
+            assert len(loads) == 1 and len(parse_loads) == 1 and len(switches) == 1, env.commits
+            load, parse_load, switch = loads[0]["cycle"], parse_loads[0]["cycle"], switches[0]["cycle"]
+            assert loads[0]["bank"] == 1 - bank_before
+
+            # the parser is told to drain only once the stages' copy is over, and the epoch
+            # switches once the parser has drained, each one cycle after the busy input falls
+            copy_busy = [c for c in env.busy_log if c < parse_load]
+            drain_busy = [c for c in env.busy_log if c > parse_load]
+            assert parse_load == max([load + 3] + [c + 2 for c in copy_busy]), (load, copy_busy, parse_load)
+            assert switch == max([parse_load + 2] + [c + 2 for c in drain_busy]), \
+                (parse_load, drain_busy, switch)
+            assert all(c < switch for c in env.busy_log)
+            assert loads[0]["epoch_bank"] == bank_before and parse_loads[0]["epoch_bank"] == bank_before
+            assert switches[0]["epoch_bank"] == epoch & 1
             assert int(env.dut.epoch_bank.value) == epoch & 1
             assert await env.read_ok(EPOCH) == epoch
+
+        # frames admitted during the stages' copy carry the old bank and keep the drain going
+        env.busy_cycles = (80, 80)
+        env.parse_busy_cycles = (6, 6)
+        bank = epoch & 1
+        env.clear_logs()
+        task = cocotb.start_soon(env.commit())
+        while not env.commits:
+            await env.cycles(1)
+        assert env.commits[0]["load"]
+        await env.cycles(10)
+        env.admit_queue += [("admit", bank)] * 2
+        rsp = await task
+        epoch += 1
+        assert rsp["status"] == ST_OK and rsp["data"] == epoch
+        assert [c["cycle"] for c in env.commits if c["parse_load"]][0] > env.commits[0]["cycle"] + 80
+        await env.cycles(20)
+        assert await env.read_ok(INFLIGHT) == 2 << (16 * bank)
+        assert await env.read_ok(STATUS) & 0x4
+        env.admit_queue += [("retire", bank)] * 2
+        await env.cycles(20)
+        assert await env.read_ok(STATUS) & 0x4 == 0
+        assert await env.read_ok(INFLIGHT) == 0
 
         # old-epoch frames keep the commit in progress
         env.busy_cycles = (1, 5)

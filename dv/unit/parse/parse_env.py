@@ -22,6 +22,9 @@ FETCH_LATENCY = 2
 DESC_W = 23
 PORT_W = 2
 
+# lgs_commit_t fields
+COMMIT_PARSE_LOAD, COMMIT_LOAD, COMMIT_SWITCH = 8, 4, 1
+
 # lgs_cfg_wr_t targets
 CFG_ENTRY, CFG_POLICY, CFG_GLOBAL = 0, 1, 2
 
@@ -53,7 +56,7 @@ class Frame:
 
 class ParseEnv:
     def __init__(self, dut, seed=1, gnt_prob=1.0, credit_delay=(40, 80),
-                 desc_depth=32, max_latency=None):
+                 desc_depth=32, max_latency=None, copy_cycles=12):
         self.dut = dut
         self.rng = random.Random(seed)
         self.gnt_prob = gnt_prob
@@ -66,6 +69,8 @@ class ParseEnv:
         self.written_cfg = None
         self.cfg_queue = deque()
         self.commit_state = None
+        self.copy_cycles = copy_cycles
+        self.copy_left = 0
         self.load_cycle = None
         self.pause_from = None
         self.pause_until = None
@@ -155,7 +160,7 @@ class ParseEnv:
         self.written_cfg = cfg
 
     async def commit(self, watchdog=20000):
-        """Load, wait for the parser to finish its copy, then switch the epoch."""
+        """Load the stages, then have the parser drain and copy, then switch the epoch."""
         while self.cfg_queue:
             await FallingEdge(self.dut.clk_i)
         self.commit_state = "load"
@@ -224,7 +229,7 @@ class ParseEnv:
             if self.cycle == self.load_cycle + 1 and not busy:
                 self.error(f"cycle {self.cycle}: commit_busy_o low in the cycle after load")
             elif self.cycle >= self.load_cycle + 2 and not busy:
-                self.commit_state = "switch"
+                self.commit_state = "settle"
         elif busy:
             self.error(f"cycle {self.cycle}: commit_busy_o without a commit")
         slot = int(dut.slot_o.value)
@@ -375,14 +380,24 @@ class ParseEnv:
         dut.cfg_i.value = self.cfg_queue.popleft() if self.cfg_queue else 0
         commit = 0
         if self.commit_state == "load":
-            commit = 4 | ((self.epoch ^ 1) << 1)
+            # the stages' copy, during which the parser keeps admitting
+            commit = COMMIT_LOAD | ((self.epoch ^ 1) << 1)
+            self.commit_state = "copy"
+            self.copy_left = self.copy_cycles
+        elif self.commit_state == "copy" and self.copy_left:
+            self.copy_left -= 1
+        elif self.commit_state == "copy":
+            commit = COMMIT_PARSE_LOAD
             self.commit_state = "wait"
             self.load_cycle = self.cycle
             self.pause_from = self.cycle + 1
             self.pause_until = None
             self.shadow_cfg = self.written_cfg
+        elif self.commit_state == "settle":
+            # lgs_ctrl registers the busy input before it switches
+            self.commit_state = "switch"
         elif self.commit_state == "switch":
-            commit = 1
+            commit = COMMIT_SWITCH
             self.commit_state = None
             self.epoch ^= 1
             self.active_cfg = self.shadow_cfg

@@ -97,6 +97,30 @@ async def finish(env, watchdog):
     env.check()
 
 
+# cycles that the pause may add to the longest parse in flight (the interface manual, commit)
+PAUSE_HANDOVER = 2
+
+
+def commit_pauses(env, commits):
+    """Pause, longest parse in flight and resume after the last old slot of each commit.
+
+    The pause runs from the last admission before the switch to the first one after it, and a
+    frame's parse time from its ts_ingress to the cycle after its ts_pipe.
+    """
+    frames = [(f.pop_cycle, f.pop_cycle + latency) for f, _, _, latency in env.results]
+    figures = []
+    for _, switch in commits:
+        old = [pop for pop, _ in frames if pop < switch]
+        new = [pop for pop, _ in frames if pop > switch]
+        if not old or not new:
+            continue
+        last_old = max(old)
+        longest = max(slot - pop for pop, slot in frames if pop <= last_old and slot - 1 >= last_old)
+        last_ts_pipe = max(slot - 1 for pop, slot in frames if pop < switch)
+        figures.append((min(new) - last_old, longest, min(new) - last_ts_pipe))
+    return figures
+
+
 @cocotb.test()
 async def test_graphs(dut):
     """Every header stack of the standard graph, container by container."""
@@ -693,6 +717,13 @@ async def test_commit_beside_budget_frames(dut):
     lat = [x for _, _, _, x in env.results]
     dut._log.info(f"commit pauses {pauses} cycles, pop-to-slot latency max {max(lat)}")
     assert len(pauses) >= 3
+    # the first new-epoch frame is stamped at most three cycles after the last old-epoch ts_pipe
+    figures = commit_pauses(env, env.commits[before:])
+    dut._log.info(f"admission pause, longest parse in flight and resume after the last old "
+                  f"ts_pipe {figures}")
+    assert len(figures) >= 3, figures
+    assert all(pause <= longest + PAUSE_HANDOVER and resume <= PAUSE_HANDOVER + 1
+               for pause, longest, resume in figures), figures
     # frames were in flight at every load, and the pause keeps the bound of the parser format
     # document, with every window word granted within 10 cycles
     assert min(pauses) > 24, pauses
