@@ -175,6 +175,24 @@ Second review
      - deparse ``reset_mid_traffic``; top level
        ``tb_e2e.reset_under_traffic``, which resets the block alone while the
        traffic-manager sinks keep their open frames
+   * - R7
+     - A port receives 64-byte frames with a bad FCS back to back while its
+       egress lane reads one-word payloads that all lie in one bank. Each bad
+       frame is rewound, so the next one writes that bank two cycles later,
+       and the lane takes the bank in every cycle between the writes. The
+       window fetch of the port finds its bank written or expected by the lane
+       in every cycle and waits without bound.
+     - medium
+     - A frame dropped at its last beat or cut off by a ``sop`` does not write
+       its last word, so a bank is written at most once in any three cycles.
+       A refused fetch is given the lane's expected bank when that bank is
+       written in the current cycle and the lane has slack in its bound. A
+       held fetch is refused at most three times in a row, and a window of n
+       words is taken within 3n + 1 cycles.
+     - port_in ``fetch_wait_bound`` (jumbo and 64-byte frames with runs of
+       rewound and cut-off frames, both readers in every cycle) and the
+       buffer's assertions ``WriteSpacing_A`` and
+       ``PayWaitsOnWriteOrFetch_A``; port_in ``payload_wait_bound``
 
 Area and synthesis change
 -------------------------

@@ -127,17 +127,41 @@ writes in that cycle.
 
 The payload reader is expected to want the bank of the next word after a taken
 read and the bank of the same word after a refused one. Its allow vector holds
-that bank unless the ingress writes it. The window fetch is allowed every bank
-that is neither written nor expected by the payload reader, which is both
-banks while the payload reader is idle. Because the ingress never writes one
-bank in two consecutive cycles, the payload reader has the following bound, and
-the egress lane sizes the start of a frame on it:
+that bank unless the ingress writes it or the window fetch is given it (see
+below). The window fetch is allowed every bank that is neither written nor
+expected by the payload reader, which is both banks while the payload reader is
+idle.
+
+The ingress writes a bank at most once in any three cycles. A frame is written
+as it arrives, and a frame that is dropped at its last beat, or cut off by a
+``sop``, does not write its last word, so the next frame, which starts at the
+same address, cannot write that bank two cycles later.
+
+A window fetch that was refused is given the bank that the payload reader
+expects, in place of the payload reader, when the ingress writes that bank in
+the current cycle and the payload reader has either had a read taken in the
+current cycle or had the first refusal of a request that it was not expected to
+make. The bank then has no write in the next two cycles, and the payload
+reader gets it in the cycle after the fetch.
+
+The payload reader has the following bound, and the egress lane sizes the
+start of a frame on it:
 
 * A request into the expected bank is refused at most once in a row.
 * Any other request, such as the first one after an idle cycle, is refused at
   most twice in a row.
 * While a frame is read word by word, a read is taken at least every other
   cycle.
+
+The window fetch has the following bound, whatever the traffic of the ingress,
+provided that the payload reader keeps a refused request unchanged until it is
+taken, as the egress lane does:
+
+* A request that is held is refused at most three times in a row.
+* The words of a window, each requested in the cycle after the previous one is
+  taken, are all taken within 3n + 1 cycles of the first request, where n is
+  the number of words. A window of 256 bytes (four words) therefore takes at
+  most 13 cycles, against 4 with free banks.
 
 The window fetch waits only for a written bank and for the bank that the
 payload reader is expected to want. Its first read of a frame is therefore

@@ -442,8 +442,11 @@ extract pipeline and the output arbiter, and its slot leaves after those of
 the older frames of its port, one every two cycles at worst for 48 contexts.
 With every window word granted within 10 cycles of its request, the pause is
 therefore at most 40 + 192 + 9 + 96 = 337 cycles from the ``parse_load`` pulse
-to the deassertion of ``commit_busy_o``. With frames of at most eight steps it
-is far shorter, because no frame holds a step slot for more than 24 cycles.
+to the deassertion of ``commit_busy_o``. In the block the port buffer takes a
+window of four words within 13 cycles of its first request (interface manual,
+Port buffer reads), so there the pause is at most 13 + 192 + 9 + 96 = 310
+cycles. With frames of at most eight steps it is far shorter, because no frame
+holds a step slot for more than 24 cycles.
 
 Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^

@@ -85,6 +85,7 @@ module lgs_port_in
   logic                              word_done;
   logic                              space_ok;
   logic                              write_word;
+  logic                              abort_next;
   logic                              keep_err_new;
   logic                              keep_last_err;
   logic                              over_new;
@@ -165,10 +166,13 @@ module lgs_port_in
   assign word_done = half || beat_last_q;
   assign space_ok = word_offset < avail_q;
 
-  // A committed frame leaves the free count one cycle late. A one-beat frame
-  // could write in that cycle, but it is always a runt, so it never writes.
-  assign write_word = frame_beat && word_done && space_ok && !over_new
-                      && !(new_frame && beat_last_q);
+  // A frame that is dropped at its last beat, or aborted by the sop now on the
+  // input, does not write its last word, because the next frame starts at the
+  // same address. A bank is then written at most once in any three cycles,
+  // which bounds the wait of the window fetch.
+  assign abort_next = rx_tvalid_i && rx_tready_o && rx_tuser_i.sop;
+  assign write_word = frame_beat && word_done && space_ok && !over_new && !end_evt
+                      && !(abort_next && !beat_last_q);
   assign full_new = (!new_frame && full_q) || (word_done && !space_ok);
 
   assign frame_end = frame_beat && beat_last_q;

@@ -34,6 +34,12 @@ module lgs_port_in_buf
   logic [BufBanks-1:0]                pay_allow_d;
   logic [BufBanks-1:0]                write_next;
   logic [BufBanks-1:0]                pay_next;
+  logic                               pay_refused_q;
+  logic                               pay_first_other;
+  logic                               fetch_wait;
+  logic                               steal;
+  logic [BufBanks-1:0]                steal_bank;
+  logic [BufBanks-1:0]                steal_q;
 
   logic                               fetch_take;
   logic                               pay_take;
@@ -62,12 +68,24 @@ module lgs_port_in_buf
   // written. The window fetch is given every other bank, so it never waits for
   // an idle payload reader. An expected payload read then waits only for a
   // write, which never hits one bank twice in a row.
+  //
+  // A waiting fetch takes the expected bank instead when the bank is written
+  // now, so that it stays unwritten for the next two cycles, and the payload
+  // reader has just had a read or a first refusal of a request that was not
+  // expected. The payload reader then gets the bank one cycle later, within
+  // its bound.
+  assign fetch_wait = fetch_req_i && !fetch_take;
+  assign pay_first_other = pay_req_i && !pay_take && !pay_refused_q && !pay_expect_q[pay_addr_i[0]];
+  assign steal = fetch_wait && bank_write[fetch_addr_i[0]] && pay_next[fetch_addr_i[0]]
+                 && (pay_take || pay_first_other);
+
   always_comb begin
     for (int unsigned b = 0; b < BufBanks; b++) begin
       write_next[b]    = wr_next_i && (wr_next_bank_i == b[0]);
       pay_next[b]      = pay_req_i && ((pay_addr_i[0] ^ pay_take) == b[0]);
-      pay_allow_d[b]   = pay_next[b] && !write_next[b];
-      fetch_allow_d[b] = !pay_next[b] && !write_next[b];
+      steal_bank[b]    = steal && (fetch_addr_i[0] == b[0]);
+      pay_allow_d[b]   = pay_next[b] && !write_next[b] && !steal_bank[b];
+      fetch_allow_d[b] = (!pay_next[b] || steal_bank[b]) && !write_next[b];
     end
   end
 
@@ -76,10 +94,14 @@ module lgs_port_in_buf
       fetch_allow_q <= '0;
       pay_allow_q   <= '0;
       pay_expect_q  <= '0;
+      pay_refused_q <= 1'b0;
+      steal_q       <= '0;
     end else begin
       fetch_allow_q <= fetch_allow_d;
       pay_allow_q   <= pay_allow_d;
       pay_expect_q  <= pay_next;
+      pay_refused_q <= pay_req_i && !pay_take;
+      steal_q       <= steal_bank;
     end
   end
 
@@ -156,10 +178,12 @@ module lgs_port_in_buf
       BankOverbooked_A,
       (bank_write & fetch_read) != '0 || (bank_write & pay_read) != '0 || (fetch_read & pay_read) != '0,
       clk_i, !rst_ni)
-  `LGS_ASSERT(PayWaitsOnWrite_A,
-              pay_req_i && pay_expect_q[pay_addr_i[0]] && !pay_take |-> bank_write[pay_addr_i[0]],
-              clk_i, !rst_ni)
+  `LGS_ASSERT(PayWaitsOnWriteOrFetch_A,
+              pay_req_i && pay_expect_q[pay_addr_i[0]] && !pay_take |->
+              bank_write[pay_addr_i[0]] || steal_q[pay_addr_i[0]], clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(WriteBackToBack_A, (bank_write & $past(bank_write)) != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WriteSpacing_A, (bank_write & $past(bank_write, 2)) != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(StealWritten_A, (steal_bank & write_next) != '0, clk_i, !rst_ni)
   `LGS_ASSERT(FetchRvalid_A, fetch_take |-> ##2 fetch_rvalid_o, clk_i, !rst_ni)
   `LGS_ASSERT(PayRvalid_A, pay_take |-> ##2 pay_rvalid_o, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(FetchTakeKnown_A, fetch_take, clk_i, !rst_ni)

@@ -127,6 +127,12 @@ class Bench:
         self.pay_run = 0
         self.pay_run_expected = False
         self.pay_runs = {}
+        self.fetch_prev = None
+        self.fetch_run = 0
+        self.fetch_run_max = 0
+        self.window_start = None
+        self.window_cycles = {}
+        self.writes = []
 
     async def start(self):
         dut = self.dut
@@ -171,6 +177,10 @@ class Bench:
         self.free_queue.clear()
         self.unfreed.clear()
         self.read_errors.clear()
+        self.writes.clear()
+        self.fetch_prev = None
+        self.fetch_run = 0
+        self.window_start = None
         self.tasks = [cocotb.start_soon(self.monitor()), cocotb.start_soon(self.reader())]
 
     async def monitor(self):
@@ -260,6 +270,7 @@ class Bench:
             if len(taken) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
                 self.read_errors.append(f"both reads taken from one bank at cycle {cycle}")
             written = int(dut.u_dut.u_buf.bank_write.value)
+            self.check_write_spacing(cycle, written)
             if len(requests) == 2 and requests["fetch"][2] % 2 == requests["pay"][2] % 2:
                 if (written >> (requests["fetch"][2] % 2)) & 1:
                     self.same_bank += 1
@@ -302,6 +313,44 @@ class Bench:
             pop_next = self.reading and int(dut.desc_valid_o.value) and not popped \
                 and len(frames) < MAX_FRAMES
 
+    def check_write_spacing(self, cycle, written):
+        """A bank is written at most once in any three cycles."""
+        for bank in range(2):
+            if (written >> bank) & 1:
+                if any(c >= cycle - 2 and b == bank for c, b in self.writes):
+                    self.read_errors.append(f"bank {bank} written twice within three cycles at {cycle}")
+                self.writes.append((cycle, bank))
+        self.writes = [(c, b) for c, b in self.writes if c >= cycle - 2]
+
+    def check_fetch_wait(self, cycle, requests, taken):
+        """A held window fetch is refused at most three times in a row, and the n words of a window
+        requested without a break are taken within 3n + 1 cycles of the first request."""
+        fetch = requests.get("fetch")
+        if fetch is None:
+            self.fetch_prev = None
+            self.fetch_run = 0
+            self.window_start = None
+            return
+        frame, word, addr = fetch
+        if self.window_start is None or self.window_start[0] is not frame:
+            self.window_start = (frame, cycle)
+        if "fetch" in taken:
+            self.fetch_run = 0
+            self.fetch_prev = None
+            if frame["pending"]["fetch"] == [word]:
+                words = len(self.read_order("fetch", frame["words"]))
+                elapsed = cycle - self.window_start[1] + 1
+                self.window_cycles[words] = max(self.window_cycles.get(words, 0), elapsed)
+                if elapsed > 3 * words + 1:
+                    self.read_errors.append(f"window of {words} words took {elapsed} cycles at {cycle}")
+                self.window_start = None
+            return
+        self.fetch_run = self.fetch_run + 1 if self.fetch_prev == addr else 1
+        self.fetch_prev = addr
+        self.fetch_run_max = max(self.fetch_run_max, self.fetch_run)
+        if self.fetch_run > 3:
+            self.read_errors.append(f"window fetch refused {self.fetch_run} times in a row at {cycle}")
+
     def check_waits(self, cycle, requests, taken, written):
         """The payload reader is refused at most twice in a row, and at most once when it asks for
         the bank it was expected to want. The window fetch waits only for a written bank or for
@@ -313,6 +362,7 @@ class Bench:
         for port in requests:
             if port not in taken:
                 self.refused[port] += 1
+        self.check_fetch_wait(cycle, requests, taken)
         if "fetch" in requests and "fetch" not in taken:
             bank = requests["fetch"][2] % 2
             if not (written >> bank) & 1 and bank != expected_bank:
@@ -659,3 +709,48 @@ async def payload_wait_bound(dut):
     dut._log.info("reads taken %s, refused %s, payload refusal runs %s", bench.taken,
                   bench.refused, bench.pay_runs)
     assert bench.pay_runs.get(1, 0) > 100 and bench.pay_runs.get(2, 0) > 10, bench.pay_runs
+
+
+@cocotb.test()
+async def fetch_wait_bound(dut):
+    """Jumbo and 64-byte frames mixed with runs of rewound and aborted short frames, back to back,
+    with both readers requesting in every cycle: every bank write is three cycles from the last
+    one of its bank, the window fetch keeps its bound and the payload reader keeps its own."""
+    bench = Bench(dut, 24)
+    bench.read_prob = 1.0
+
+    async def body():
+        await bench.start()
+        rng = bench.rng
+        for mode in ("window", "shared"):
+            bench.mode = mode
+            beats = []
+            for _ in range(160):
+                kind = rng.random()
+                if kind < 0.1:
+                    beats += frame_beats(rand_payload(rng, rng.choice([9000, MTU])), rng)
+                elif kind < 0.6:
+                    beats += frame_beats(rand_payload(rng, rng.choice([64, 64, 100, 128])), rng)
+                else:
+                    # a run of short frames dropped at their end or cut by the next sop
+                    for _ in range(rng.randrange(4, 24)):
+                        if rng.random() < 0.5:
+                            beats += frame_beats(rand_payload(rng, 64), rng, err=True)
+                        else:
+                            beats += frame_beats(rand_payload(rng, 64), rng, last=False)
+            beats += frame_beats(rand_payload(rng, 64), rng)
+            await bench.drive(beats)
+            await bench.settle(4000)
+            model = Model()
+            model.run(beats)
+            bench.check(model)
+            bench.events.clear()
+            bench.frames.clear()
+
+    await with_timeout(body(), 400000 * PERIOD_NS, "ns")
+    dut._log.info("window fetch refusals in a row at most %d, longest window by words %s, payload "
+                  "refusal runs %s", bench.fetch_run_max, dict(sorted(bench.window_cycles.items())),
+                  bench.pay_runs)
+    assert bench.fetch_run_max >= 2, "the window fetch never waited"
+    assert max(bench.window_cycles) >= 4 and bench.pay_runs.get(2, 0) > 0, \
+        (bench.window_cycles, bench.pay_runs)
