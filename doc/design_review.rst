@@ -293,8 +293,8 @@ the changed plan only.
        stages and the deparser load their idle bank first while the parser
        still admits old-epoch frames, and only then does the parser pause,
        drain and copy. The interface manual bounds the pause by the longest
-       parse in flight plus 2 cycles, and the parser format document bounds
-       that parse by 337 cycles with frames of at most 32 steps.
+       parse in flight, and the parser format document bounds that parse by
+       337 cycles with frames of at most 32 steps.
      - ctrl ``test_commit_epochs`` (order of the load, the parser's load and
        the switch, frames admitted during the copy); parse
        ``test_commit_beside_budget_frames`` (four commits with 8-step and

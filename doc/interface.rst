@@ -631,18 +631,17 @@ frames admitted during step 1, is an old-epoch frame and uses the old
 configuration in every unit, and every frame admitted after it uses the new
 one.
 
-Only step 2 pauses admission. The pause is bounded by the frames that are in
-the parser when it starts, and not by the copy of step 1. The first frame of
-the new epoch has a ``ts_ingress`` at most three cycles after the pipeline
-time stamp (``ts_pipe``, taken when a slot leaves the parser) of the last
-old-epoch packet, drop token or punt. Measured from the ``ts_ingress`` of the
-last old-epoch frame to that of the first new-epoch frame, the pause is
-therefore at most the parse time of the longest frame in flight plus 2
-cycles, where the parse time of a frame is its ``ts_pipe`` + 1 minus its
+Only step 2 pauses admission. The pause is set by the frames that are in the
+parser when it starts, and not by the copy of step 1. While frames wait at the
+ports, the first frame of the new epoch has a ``ts_ingress`` exactly one cycle
+after the pipeline time stamp (``ts_pipe``, taken when a slot leaves the
+parser) of the last old-epoch packet, drop token or punt. Measured from the
+``ts_ingress`` of the last old-epoch frame to that of the first new-epoch
+frame, the pause is therefore at most the parse time of the longest frame in
+flight, where the parse time of a frame is its ``ts_pipe`` + 1 minus its
 ``ts_ingress`` and a frame is in flight when its ``ts_pipe`` is not below the
-``ts_ingress`` of the last old-epoch frame. The bound assumes that frames wait
-at the ports, and it holds at every stage count. The parser format document
-bounds the parse time of the frames in flight.
+``ts_ingress`` of the last old-epoch frame. This holds at every stage count.
+The parser format document bounds the parse time of the frames in flight.
 
 After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
 no packet of the previous epoch remains in the pipeline. Packets are counted

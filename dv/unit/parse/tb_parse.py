@@ -97,8 +97,9 @@ async def finish(env, watchdog):
     env.check()
 
 
-# cycles that the pause may add to the longest parse in flight (the interface manual, commit)
-PAUSE_HANDOVER = 2
+# cycles from the last old-epoch ts_pipe to the first new-epoch ts_ingress (the interface
+# manual, commit)
+PAUSE_RESUME = 1
 
 
 def commit_pauses(env, commits):
@@ -717,13 +718,13 @@ async def test_commit_beside_budget_frames(dut):
     lat = [x for _, _, _, x in env.results]
     dut._log.info(f"commit pauses {pauses} cycles, pop-to-slot latency max {max(lat)}")
     assert len(pauses) >= 3
-    # the first new-epoch frame is stamped at most three cycles after the last old-epoch ts_pipe
+    # the first new-epoch frame is stamped one cycle after the last old-epoch ts_pipe
     figures = commit_pauses(env, env.commits[before:])
     dut._log.info(f"admission pause, longest parse in flight and resume after the last old "
                   f"ts_pipe {figures}")
     assert len(figures) >= 3, figures
-    assert all(pause <= longest + PAUSE_HANDOVER and resume <= PAUSE_HANDOVER + 1
-               for pause, longest, resume in figures), figures
+    assert all(pause <= longest and resume == PAUSE_RESUME for pause, longest, resume in figures), \
+        figures
     # frames were in flight at every load, and the pause keeps the bound of the parser format
     # document, with every window word granted within 10 cycles
     assert min(pauses) > 24, pauses
