@@ -618,15 +618,18 @@ happens while it is in flight.
 
 1. The stages and the deparser copy the shadow into the bank that no packet
    uses. The action words are copied one per cycle, so this step takes 258
-   cycles. The parser keeps admitting frames of the current epoch meanwhile,
-   and those frames read the other bank.
+   cycles (see the stage format document). The parser keeps admitting frames
+   of the current epoch meanwhile, and those frames read the other bank.
 2. The parser stops admission, waits until every frame it has admitted has
    left it, and copies its own shadow into its single active copy.
 3. Admission resumes with the new epoch, and the command answers StOk with
    the new epoch number in data bits [15:0].
 
-Consecutive commits therefore return consecutive numbers, the first commit
-after reset returning 1. Every frame admitted before step 3, including the
+When the engine is idle and the response FIFO has room, the load of step 1
+reaches the stages and the deparser 5 cycles after the handshake of the fourth
+``CMD_DATA`` write of the ``OpCommit``, and step 2 starts 2 cycles after the
+last cycle of their copy. Consecutive commits return consecutive numbers, the
+first commit after reset returning 1. Every frame admitted before step 3, including the
 frames admitted during step 1, is an old-epoch frame and uses the old
 configuration in every unit, and every frame admitted after it uses the new
 one.
@@ -646,8 +649,12 @@ The parser format document bounds the parse time of the frames in flight.
 After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
 no packet of the previous epoch remains in the pipeline. Packets are counted
 per bank from admission to the deparser (``INFLIGHT``). The engine executes
-other commands in the meantime, but a second ``OpCommit`` that arrives before
-the drain has finished is answered with StBusy and changes nothing.
+other commands in the meantime. An ``OpCommit`` that the engine starts while a
+commit is in progress, from the start of that commit until its drain has
+finished, is answered with StBusy and changes nothing. Because the engine
+starts a descriptor only after it has answered the one before, a second
+``OpCommit`` written right behind the first starts after the switch of the
+first and is answered with StBusy unless the drain has finished by then.
 
 Shadow writes issued while a commit is draining go to the shadow only and are
 made active by the next commit.
@@ -793,8 +800,8 @@ commit. A shadow write that follows a commit reaches packets only at the next
 commit. Packets admitted before the switch of a commit use the old
 configuration to the end, and packets admitted after it use the new one.
 
-An ``OpCommit`` while another commit is in progress is answered with StBusy and
-changes neither the banks nor the epoch number.
+An ``OpCommit`` that the engine starts while another commit is in progress is
+answered with StBusy and changes neither the banks nor the epoch number.
 
 An ``OpExactSeed`` while the table holds entries is answered with StLocked and
 changes nothing.

@@ -521,6 +521,7 @@ async def test_commit_epochs(dut):
             assert len(loads) == 1 and len(parse_loads) == 1 and len(switches) == 1, env.commits
             load, parse_load, switch = loads[0]["cycle"], parse_loads[0]["cycle"], switches[0]["cycle"]
             assert loads[0]["bank"] == 1 - bank_before
+            assert load == env.w_handshakes[3] + 5, (env.w_handshakes, load)
 
             # the parser is told to drain only once the stages' copy is over, and the epoch
             # switches once the parser has drained, each one cycle after the busy input falls
