@@ -178,6 +178,24 @@ Second review
      - deparse ``reset_mid_traffic``; top level
        ``tb_e2e.reset_under_traffic``, which resets the block alone while the
        traffic-manager sinks keep their open frames
+   * - R7
+     - A port receives 64-byte frames with a bad FCS back to back while its
+       egress lane reads one-word payloads that all lie in one bank. Each bad
+       frame is rewound, so the next one writes that bank two cycles later,
+       and the lane takes the bank in every cycle between the writes. The
+       window fetch of the port finds its bank written or expected by the lane
+       in every cycle and waits without bound.
+     - medium
+     - A frame dropped at its last beat or cut off by a ``sop`` does not write
+       its last word, so a bank is written at most once in any three cycles.
+       A refused fetch is given the lane's expected bank when that bank is
+       written in the current cycle and the lane has slack in its bound. A
+       held fetch is refused at most three times in a row, and a window of n
+       words is taken within 3n + 1 cycles.
+     - port_in ``fetch_wait_bound`` (jumbo and 64-byte frames with runs of
+       rewound and cut-off frames, both readers in every cycle) and the
+       buffer's assertions ``WriteSpacing_A`` and
+       ``PayWaitsOnWriteOrFetch_A``; port_in ``payload_wait_bound``
 
 Area and synthesis change
 -------------------------
@@ -274,13 +292,19 @@ the changed plan only.
      - The parser pauses dispatch at a commit until old-epoch frames have
        left it, about 108 cycles behind a budget frame.
      - medium
-     - Kept. The parser format document states the pause and its bound of
+     - Kept, and the pause does not include the copy of the action words. The
+       stages and the deparser load their idle bank first while the parser
+       still admits old-epoch frames, and only then does the parser pause,
+       drain and copy. The interface manual bounds the pause by the longest
+       parse in flight, and the parser format document bounds that parse by
        337 cycles with frames of at most 32 steps.
-     - parse ``test_commit_beside_budget_frames`` (four commits with 8-step
-       and budget frames in flight, pauses of 45 to 120 cycles),
-       ``test_commit_pause``; top level ``tb_targets.latency_commit`` at eight
-       stages (pause and latency of frames around a commit under line-rate
-       traffic, figures in the README)
+     - ctrl ``test_commit_epochs`` (order of the load, the parser's load and
+       the switch, frames admitted during the copy); parse
+       ``test_commit_beside_budget_frames`` (four commits with 8-step and
+       budget frames in flight, each pause against the longest parse in
+       flight), ``test_commit_pause``; top level ``tb_targets.latency_commit``
+       at eight stages and ``tb_e2e.commit_with_packets_in_stages`` (old-epoch
+       packets in the stages at the switch)
    * - DR18
      - Frames queue behind an engine that holds a budget frame, so 8-step
        frames of other ports wait 21 to 36 cycles for a step slot.

@@ -127,17 +127,41 @@ writes in that cycle.
 
 The payload reader is expected to want the bank of the next word after a taken
 read and the bank of the same word after a refused one. Its allow vector holds
-that bank unless the ingress writes it. The window fetch is allowed every bank
-that is neither written nor expected by the payload reader, which is both
-banks while the payload reader is idle. Because the ingress never writes one
-bank in two consecutive cycles, the payload reader has the following bound, and
-the egress lane sizes the start of a frame on it:
+that bank unless the ingress writes it or the window fetch is given it (see
+below). The window fetch is allowed every bank that is neither written nor
+expected by the payload reader, which is both banks while the payload reader is
+idle.
+
+The ingress writes a bank at most once in any three cycles. A frame is written
+as it arrives, and a frame that is dropped at its last beat, or cut off by a
+``sop``, does not write its last word, so the next frame, which starts at the
+same address, cannot write that bank two cycles later.
+
+A window fetch that was refused is given the bank that the payload reader
+expects, in place of the payload reader, when the ingress writes that bank in
+the current cycle and the payload reader has either had a read taken in the
+current cycle or had the first refusal of a request that it was not expected to
+make. The bank then has no write in the next two cycles, and the payload
+reader gets it in the cycle after the fetch.
+
+The payload reader has the following bound, and the egress lane sizes the
+start of a frame on it:
 
 * A request into the expected bank is refused at most once in a row.
 * Any other request, such as the first one after an idle cycle, is refused at
   most twice in a row.
 * While a frame is read word by word, a read is taken at least every other
   cycle.
+
+The window fetch has the following bound, whatever the traffic of the ingress,
+provided that the payload reader keeps a refused request unchanged until it is
+taken, as the egress lane does:
+
+* A request that is held is refused at most three times in a row.
+* The words of a window, each requested in the cycle after the previous one is
+  taken, are all taken within 3n + 1 cycles of the first request, where n is
+  the number of words. A window of 256 bytes (four words) therefore takes at
+  most 13 cycles, against 4 with free banks.
 
 The window fetch waits only for a written bank and for the bank that the
 payload reader is expected to want. Its first read of a frame is therefore
@@ -590,21 +614,47 @@ packet reads the bank given by bit 0 of the epoch number that it was admitted
 with, from the parser to the deparser, and keeps that epoch even when a commit
 happens while it is in flight.
 
-``OpCommit`` copies the shadow into the bank that no packet uses, then switches
-admission to the new epoch and answers StOk with the new epoch number in data
-bits [15:0]. Consecutive commits therefore return consecutive numbers, the first
-commit after reset returning 1. The copy takes a little over 256 cycles, because
-the action words are copied one per cycle. The parser pauses admission from
-the start of the copy until the switch. In that time its frames of the
-previous epoch leave it and it replaces its own configuration, and it cannot
-resume earlier because a frame admitted before the switch would carry the
-previous epoch with the new parse configuration. A commit therefore adds the
-whole copy time to the latency of the frames waiting at the ports. After the
-switch the
-commit stays in progress (``STATUS.COMMIT_ACTIVE``) until no packet of the
-previous epoch remains in the pipeline. The engine executes other commands in
-the meantime, but a second ``OpCommit`` that arrives before the drain has
-finished is answered with StBusy and changes nothing.
+``OpCommit`` makes the shadow active in three steps:
+
+1. The stages and the deparser copy the shadow into the bank that no packet
+   uses. The action words are copied one per cycle, so this step takes 258
+   cycles (see the stage format document). The parser keeps admitting frames
+   of the current epoch meanwhile, and those frames read the other bank.
+2. The parser stops admission, waits until every frame it has admitted has
+   left it, and copies its own shadow into its single active copy.
+3. Admission resumes with the new epoch, and the command answers StOk with
+   the new epoch number in data bits [15:0].
+
+When the engine is idle and the response FIFO has room, the load of step 1
+reaches the stages and the deparser 5 cycles after the handshake of the fourth
+``CMD_DATA`` write of the ``OpCommit``, and step 2 starts 2 cycles after the
+last cycle of their copy. Consecutive commits return consecutive numbers, the
+first commit after reset returning 1. Every frame admitted before step 3, including the
+frames admitted during step 1, is an old-epoch frame and uses the old
+configuration in every unit, and every frame admitted after it uses the new
+one.
+
+Only step 2 pauses admission. The pause is set by the frames that are in the
+parser when it starts, and not by the copy of step 1. While frames wait at the
+ports, the first frame of the new epoch has a ``ts_ingress`` exactly one cycle
+after the pipeline time stamp (``ts_pipe``, taken when a slot leaves the
+parser) of the last old-epoch packet, drop token or punt. Measured from the
+``ts_ingress`` of the last old-epoch frame to that of the first new-epoch
+frame, the pause is therefore at most the parse time of the longest frame in
+flight, where the parse time of a frame is its ``ts_pipe`` + 1 minus its
+``ts_ingress`` and a frame is in flight when its ``ts_pipe`` is not below the
+``ts_ingress`` of the last old-epoch frame. This holds at every stage count.
+The parser format document bounds the parse time of the frames in flight.
+
+After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
+no packet of the previous epoch remains in the pipeline. Packets are counted
+per bank from admission to the deparser (``INFLIGHT``). The engine executes
+other commands in the meantime. An ``OpCommit`` that the engine starts while a
+commit is in progress, from the start of that commit until its drain has
+finished, is answered with StBusy and changes nothing. Because the engine
+starts a descriptor only after it has answered the one before, a second
+``OpCommit`` written right behind the first starts after the switch of the
+first and is answered with StBusy unless the drain has finished by then.
 
 Shadow writes issued while a commit is draining go to the shadow only and are
 made active by the next commit.
@@ -750,8 +800,8 @@ commit. A shadow write that follows a commit reaches packets only at the next
 commit. Packets admitted before the switch of a commit use the old
 configuration to the end, and packets admitted after it use the new one.
 
-An ``OpCommit`` while another commit is in progress is answered with StBusy and
-changes neither the banks nor the epoch number.
+An ``OpCommit`` that the engine starts while another commit is in progress is
+answered with StBusy and changes neither the banks nor the epoch number.
 
 An ``OpExactSeed`` while the table holds entries is answered with StLocked and
 changes nothing.
