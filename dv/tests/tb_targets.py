@@ -15,12 +15,21 @@ import setups
 from common import record_result
 from env import mac, regs
 from env.lgs import RSP_VALID, CommandFailed
+from env.monitor import FRAME_SLOTS
 from env.top import Env
 from env.traffic import FrameMaker
 from tests.cases import basic_graph as graph
 
 LATENCY_LIMIT = 200
 INSERT_LIMIT = 64
+# commit pause: cycles beyond the longest parse in flight, and from the ts_pipe of the last
+# old-epoch slot to the ts_ingress of the first new-epoch frame
+PAUSE_HANDOVER = 2
+RESUME_AFTER_LAST_OUT = 3
+# AXI4-Lite writes of one descriptor, with margin, and the stages' copy of a commit, during
+# which the parser keeps admitting old-epoch frames
+COMMIT_WRITE_CYCLES = 24
+COPY_CYCLES = 258
 
 # the request reaches the stage 4 cycles after the fourth descriptor write and the
 # response is readable one cycle after the stage answers
@@ -29,6 +38,7 @@ LINE_RATE_CYCLES = 4
 SHORT_KINDS = ("ipv4_tcp", "ipv4_udp", "vlan_ipv4", "qinq_ipv4", "mpls_ipv4", "ipv6_udp")
 PARSE_BUDGET = 32
 STEPS_PER_CYCLE = 8
+STEP_CYCLES = 3
 LOOP_STATE = 40
 LOOP_ETHERTYPE = 0x88B6
 RX_DROP_BUF_FULL = 7
@@ -403,13 +413,13 @@ async def latency_eight_step_three_ports(dut):
 
 @cocotb.test()
 async def latency_commit(dut):
-    """A commit under line-rate traffic on four ports: no frame is lost, and the parser's pause
-    takes at most the parse time of the longest frame in flight at the commit.
+    """A commit under line-rate traffic on four ports: no frame is lost, admission goes on
+    while the stages copy the action words, and the parser pauses only for its own frames.
 
-    The pause runs from the last admission of the old epoch to the first of the new one, both
-    read from the ingress time stamps at the parser output. A frame's parse time runs from its
-    admission to its slot at the parser output, and the pause may add the cycle in which the
-    parser copies its new configuration and the cycle in which admission resumes.
+    The pause runs from the ts_ingress of the last old-epoch frame to that of the first
+    new-epoch frame. It may last the parse time (ts_pipe + 1 - ts_ingress) of the longest frame
+    in flight, a frame whose ts_pipe is not below the pause's start, plus 2 cycles, and the first
+    new-epoch frame is admitted at most 3 cycles after the ts_pipe of the last old-epoch slot.
     """
     e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program])
     use_tags(e)
@@ -431,21 +441,25 @@ async def latency_commit(dut):
     rx, _, tx = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
 
-    packets = [slot for slot in e.monitor.slots if slot.kind == P.SLOT_PKT and slot.cycle > commit_cycle - 400]
-    old = [slot for slot in packets if slot.epoch == 1]
-    new = [slot for slot in packets if slot.epoch == 0]
+    frames = [slot for slot in e.monitor.slots if slot.kind in FRAME_SLOTS and slot.cycle > commit_cycle - 400]
+    old = [slot for slot in frames if slot.epoch == 1]
+    new = [slot for slot in frames if slot.epoch == 0]
     last_old = max(slot.ts_ingress for slot in old)
     first_new = min(slot.ts_ingress for slot in new)
+    last_old_out = max(slot.ts_pipe for slot in old)
     in_flight = [slot for slot in old if slot.ts_pipe >= last_old]
     longest = max(slot.ts_pipe + 1 - slot.ts_ingress for slot in in_flight)
     pause = first_new - last_old
-    handover = 2
+    offset = old[-1].cycle - old[-1].ts_pipe
+    during_copy = sum(1 for slot in old if slot.ts_ingress + offset > commit_cycle + COMMIT_WRITE_CYCLES)
     latencies = [v for _, _, v in e.scoreboard.latency]
     result = {"stages": e.params["NUM_STAGES"], "frames": 4 * count, "egress_frames": sum(e.scoreboard.received),
               "rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()),
               "commit_answered_cycles": answered, "pause_cycles": pause,
               "longest_in_flight_parse_cycles": longest, "frames_in_flight": len(in_flight),
-              "drain_cycles": max(slot.ts_pipe for slot in old) + 1 - last_old,
+              "drain_cycles": last_old_out + 1 - last_old, "resume_after_last_old_out": first_new - last_old_out,
+              "old_admitted_after_commit_write": during_copy,
+              "last_old_admitted_after_commit_cycles": last_old + offset - commit_cycle,
               "latency": latency_figures(latencies)}
     dut._log.info("commit under traffic: %s", result)
     record_result(f"latency_commit_{e.params['NUM_STAGES']}_stages", result)
@@ -453,10 +467,156 @@ async def latency_commit(dut):
     if result["egress_frames"] != 4 * count or result["rx_drops"] or result["tx_drops"]:
         failures.append(f"{result['egress_frames']} of {4 * count} frames out, {result['rx_drops']} dropped at "
                         f"the ports, {result['tx_drops']} at the egress")
-    if pause > longest + handover:
+    if last_old + offset - commit_cycle < COPY_CYCLES:
+        failures.append(f"the last old-epoch frame was admitted {last_old + offset - commit_cycle} cycles after "
+                        f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
+    if pause > longest + PAUSE_HANDOVER:
         failures.append(f"admission paused {pause} cycles at the commit, the longest frame in flight "
                         f"took {longest} cycles to parse")
+    if first_new > last_old_out + RESUME_AFTER_LAST_OUT:
+        failures.append(f"the first new-epoch frame was admitted {first_new - last_old_out} cycles after the "
+                        f"last old-epoch slot left the parser")
     assert not failures, "\n".join(failures)
+
+
+# 100 Gb/s at 600 MHz, and the preamble, start and gap bytes that each frame adds on the line
+LINE_BYTES_PER_CYCLE = 100e9 / 8 / 600e6
+LINE_OVERHEAD = 20
+JUMBO_LENGTHS = (9000, 9216)
+# cycles that the egress lane may leave between two frames, with margin, and the cycles after
+# its admission in which a frame's window is fetched, for the figures
+LANE_SLACK = 2
+FETCH_WINDOW = 8
+
+
+def beats(frame):
+    return -(-len(frame) // mac.BEAT_BYTES)
+
+
+def line_cycles(length):
+    """Cycles that a frame of `length` bytes takes on a 100 Gb/s line; 64 bytes give 4."""
+    return round((length + LINE_OVERHEAD) / LINE_BYTES_PER_CYCLE)
+
+
+def sized_kind(maker, kind, length):
+    """A frame of SHORT_KINDS `kind` with a payload that makes it exactly `length` bytes."""
+    header = len(maker.make(kind, payload=bytes(128))) - 128
+    frame = maker.make(kind, payload=maker.rng.randbytes(length - header))
+    assert len(frame) == length, f"{kind}: {len(frame)} bytes for {length}"
+    return frame
+
+
+def bank_wait_schedule(rng, maker, config, port, jumbos):
+    """Frames of one port with their start cycles: runs of 64-byte frames between jumbo frames.
+
+    Each frame starts one line time after the one before. A frame is held back when it would
+    end before the egress lane has sent the frame ahead of it, because its latency would then
+    measure the lane and not the block. That happens only behind a jumbo, so a jumbo is
+    followed by idle cycles and then a run of up to twelve 64-byte frames whose window fetches
+    meet the jumbo's payload reads. The run ends in the next jumbo, whose writes meet the
+    fetches of the last 64-byte frames. A jumbo right behind a jumbo is fetched while the first
+    one is sent.
+    """
+    frames = []
+    start = rng.randrange(400)
+    previous = None
+    for _ in range(jumbos):
+        run = [short_frames(maker, 1)[0] for _ in range(rng.randrange(13))]
+        jumbo = sized_kind(maker, rng.choice(SHORT_KINDS), rng.randint(*JUMBO_LENGTHS))
+        for frame in run + [jumbo]:
+            result = parse(config, frame, port)
+            assert result.steps <= 8 and result.perr == P.PERR_NONE, f"frame takes {result.steps} steps"
+            if previous is not None:
+                last_start, last_beats = previous
+                start = max(last_start + line_cycles(len(frames[-1][1])),
+                            last_start + 2 * last_beats + LANE_SLACK - beats(frame))
+            frames.append((start, frame))
+            previous = (start, beats(frame))
+    return frames
+
+
+@cocotb.test()
+async def latency_bank_wait(dut):
+    """Jumbo and 64-byte frames at line rate on four ports with the traffic manager always
+    ready: every frame leaves within 200 cycles of its accepted EOP, also when its window
+    fetch meets the ingress writes and the egress payload reads of its own port buffer.
+    """
+    e = await bring_up(dut, 33, 400000, [setups.lookup_program, setups.busy_program])
+    rng = random.Random(33)
+    maker = FrameMaker(33)
+    config = e.model.config.parser(1)
+    for sink in e.sinks:
+        sink.backpressure(1.0)
+    schedules = [bank_wait_schedule(rng, maker, config, port, 24) for port in range(4)]
+
+    async def feed(port, schedule):
+        await e.harness.cycles(schedule[0][0])
+        for (start, frame), (next_start, _) in zip(schedule, schedule[1:] + [(None, None)]):
+            gap = 0 if next_start is None else next_start - start - beats(frame)
+            assert gap >= 0
+            e.sources[port].send(mac.good(frame), gap=gap)
+
+    feeds = [cocotb.start_soon(feed(port, schedule)) for port, schedule in enumerate(schedules)]
+    for task in feeds:
+        await task
+    span = max(schedule[-1][0] for schedule in schedules)
+    e.harness.extend(span + 100000)
+    await e.finish()
+
+    # per frame: EOP accepted, admission and parser output from the slot, first egress beat
+    offsets = {slot.cycle - slot.ts_pipe for slot in e.monitor.slots}
+    slots = {(slot.port, slot.ts_ingress): slot for slot in e.monitor.slots if slot.kind == P.SLOT_PKT}
+    rows = []
+    for port, schedule in enumerate(schedules):
+        source, sink = e.sources[port], e.sinks[port]
+        assert len(source.eop_cycles) == len(schedule) == len(sink.frames), \
+            f"port {port}: {len(schedule)} frames sent, {len(source.eop_cycles)} EOPs, {len(sink.frames)} out"
+        streams = [(f.sof_cycle, f.eop_cycle) for f in sink.frames if f.eop_cycle - f.sof_cycle > 100]
+        writes = {cycle for cycle, _ in source.accepted}
+        for (_, frame), eop, out in zip(schedule, source.eop_cycles, sink.frames):
+            slot = slots[(port, out.user["ts_ingress"])]
+            admitted = slot.ts_ingress + (slot.cycle - slot.ts_pipe)
+            steps = parse(config, frame, port).steps
+            rows.append({"jumbo": len(frame) > 64, "latency": out.sof_cycle - eop,
+                         "to_admission": admitted - eop, "parse": slot.ts_pipe + 1 - slot.ts_ingress,
+                         "beyond_steps": slot.ts_pipe + 1 - slot.ts_ingress - STEP_CYCLES * steps,
+                         "behind_stream": any(first <= admitted + FETCH_WINDOW and admitted <= last
+                                              for first, last in streams),
+                         "beside_writes": any(admitted + i in writes for i in range(FETCH_WINDOW + 1))})
+    measured = [v for _, _, v in e.scoreboard.latency]
+    assert sorted(measured) == sorted(row["latency"] for row in rows), "scoreboard and sinks disagree on latency"
+
+    def figures(selected):
+        values = sorted(row["latency"] for row in selected)
+        if not values:
+            return None
+        return {"frames": len(values), "min": values[0], "median": values[len(values) // 2],
+                "p99": values[min(len(values) - 1, len(values) * 99 // 100)], "max": values[-1],
+                "mean": round(sum(values) / len(values), 1),
+                "over_limit": sum(1 for v in values if v > LATENCY_LIMIT),
+                "max_to_admission": max(row["to_admission"] for row in selected),
+                "max_parse": max(row["parse"] for row in selected),
+                "parse_beyond_steps": [min(row["beyond_steps"] for row in selected),
+                                       max(row["beyond_steps"] for row in selected)]}
+
+    histogram = {}
+    for row in rows:
+        low = row["latency"] // 8 * 8
+        histogram[f"{low}-{low + 7}"] = histogram.get(f"{low}-{low + 7}", 0) + 1
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "frames": len(rows),
+              "cycles": span, "clock_offsets": sorted(offsets),
+              "all": figures(rows),
+              "jumbo": figures([row for row in rows if row["jumbo"]]),
+              "short": figures([row for row in rows if not row["jumbo"]]),
+              "short_behind_stream": figures([row for row in rows if not row["jumbo"] and row["behind_stream"]]),
+              "jumbo_behind_stream": figures([row for row in rows if row["jumbo"] and row["behind_stream"]]),
+              "behind_stream_beside_writes": figures([row for row in rows
+                                                      if row["behind_stream"] and row["beside_writes"]]),
+              "histogram": dict(sorted(histogram.items(), key=lambda item: int(item[0].split("-")[0])))}
+    dut._log.info("latency with window fetches beside jumbo writes and reads: %s", result)
+    record_result(f"latency_bank_wait_{result['stages']}_stages", result)
+    over = result["all"]["over_limit"]
+    assert not over, f"{over} of {len(rows)} frames over {LATENCY_LIMIT} cycles, at most {result['all']['max']}"
 
 
 class FlowPool:
