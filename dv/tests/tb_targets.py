@@ -572,7 +572,8 @@ async def latency_bank_wait(dut):
         assert len(source.eop_cycles) == len(schedule) == len(sink.frames), \
             f"port {port}: {len(schedule)} frames sent, {len(source.eop_cycles)} EOPs, {len(sink.frames)} out"
         streams = [(f.sof_cycle, f.eop_cycle) for f in sink.frames if f.eop_cycle - f.sof_cycle > 100]
-        writes = {cycle for cycle, _ in source.accepted}
+        jumbo_writes = [(first, last) for first, last in zip(source.sop_cycles, source.eop_cycles)
+                        if last - first > 100]
         for (_, frame), eop, out in zip(schedule, source.eop_cycles, sink.frames):
             slot = slots[(port, out.user["ts_ingress"])]
             admitted = slot.ts_ingress + (slot.cycle - slot.ts_pipe)
@@ -582,7 +583,8 @@ async def latency_bank_wait(dut):
                          "beyond_steps": slot.ts_pipe + 1 - slot.ts_ingress - STEP_CYCLES * steps,
                          "behind_stream": any(first <= admitted + FETCH_WINDOW and admitted <= last
                                               for first, last in streams),
-                         "beside_writes": any(admitted + i in writes for i in range(FETCH_WINDOW + 1))})
+                         "beside_jumbo_writes": any(first <= admitted + FETCH_WINDOW and admitted <= last
+                                                    for first, last in jumbo_writes)})
     measured = [v for _, _, v in e.scoreboard.latency]
     assert sorted(measured) == sorted(row["latency"] for row in rows), "scoreboard and sinks disagree on latency"
 
@@ -610,8 +612,8 @@ async def latency_bank_wait(dut):
               "short": figures([row for row in rows if not row["jumbo"]]),
               "short_behind_stream": figures([row for row in rows if not row["jumbo"] and row["behind_stream"]]),
               "jumbo_behind_stream": figures([row for row in rows if row["jumbo"] and row["behind_stream"]]),
-              "behind_stream_beside_writes": figures([row for row in rows
-                                                      if row["behind_stream"] and row["beside_writes"]]),
+              "behind_stream_beside_jumbo_writes": figures([row for row in rows
+                                                            if row["behind_stream"] and row["beside_jumbo_writes"]]),
               "histogram": dict(sorted(histogram.items(), key=lambda item: int(item[0].split("-")[0])))}
     dut._log.info("latency with window fetches beside jumbo writes and reads: %s", result)
     record_result(f"latency_bank_wait_{result['stages']}_stages", result)
