@@ -26,11 +26,13 @@ from tests.cases import parse_budget, vxlan_checksums, vxlan_rewrite
 WATCHDOG = 600000
 # AXI4-Lite writes of one descriptor, with margin
 COMMIT_PUSH_CYCLES = 24
-# busy cycles of the stages' action word copy, and the cycles a slot spends in one stage
-LOAD_BUSY_CYCLES = 258
+# cycles a slot spends in one stage
 STAGE_CYCLES = 16
-# traffic cycles before the commit of the case with packets in the stages
+# traffic cycles before the commit of the case with packets in the stages, frames per port
+# in that case, and the kinds of one or two parse steps that it sends
 COMMIT_AFTER = 250
+SWITCH_FRAMES = 400
+SHORT_PARSE_KINDS = ("eth_other", "ipv4_other")
 STAGES_BUILT = int(cocotb.plusargs.get("NUM_STAGES", 8))
 # exact key of setups.tcp_key_select in a frame of setups.tcp_frame_for_key
 TCP_KEY_BYTES = slice(26, 42)
@@ -239,14 +241,14 @@ def queue_program(fw, stages, base, step):
 
 @cocotb.test()
 async def commit_with_packets_in_stages(dut):
-    """A commit whose epoch switch finds old-epoch packets in the stages; no frame is lost and
-    every frame is processed by one epoch from the parser to the egress.
+    """A commit under traffic whose first new-epoch packets enter the stages while old-epoch
+    packets are still in them; no frame is lost and every frame is processed by one epoch from
+    the parser to the egress.
 
-    The switch waits for the action word copy and for the parser to drain. Frames of 31 and 32
-    steps on every port fill every step slot and wait behind each other, so the parser is still
-    sending old-epoch packets into the stages near the end of the copy. Each stage changes the
-    egress queue with both epochs, so a packet that read one stage with each epoch leaves with a
-    queue of neither.
+    The parser pauses admission only until its own old-epoch frames have left it, so the
+    packets around the switch are frames of one or two steps on every port, which leave the
+    parser soonest after their admission. Each stage changes the egress queue with both
+    epochs, so a packet that read one stage with each epoch leaves with a queue of neither.
     """
     e = Env(dut, WATCHDOG, seed=30)
     await e.start()
@@ -257,18 +259,17 @@ async def commit_with_packets_in_stages(dut):
     assert await e.lgs.commit() == 2
     await e.lgs.wait_commit_done()
     await setups.load(e.lgs, queue_program, stages, 5, 2)
-    expected = {0: 3 + (stages - 1), 1: 5 + 2 * (stages - 1)}
+    # the queue field is four bits wide, so the sums wrap
+    expected = {0: (3 + (stages - 1)) % 16, 1: (5 + 2 * (stages - 1)) % 16}
 
     rng = random.Random(30)
     maker = FrameMaker(30)
-    budget_frames = [frame for frame, _ in parse_budget.CASES.values()]
-    for i in range(40):
+    for i in range(SWITCH_FRAMES):
         for port in PORTS:
-            frame = maker.make(rng.choice(KINDS)) if i % 8 == 7 else rng.choice(budget_frames)
-            e.sources[port].send(mac.good(frame))
-    sent = 40 * len(PORTS)
+            frame = maker.make(rng.choice(SHORT_PARSE_KINDS), payload=b"")
+            e.sources[port].send(mac.good(frame), gap=2)
+    sent = SWITCH_FRAMES * len(PORTS)
 
-    # the commit goes in once every step slot holds a frame and another waits behind it
     await e.harness.cycles(COMMIT_AFTER)
     commit_start = e.harness.cycle
     assert await e.lgs.commit() == 3
@@ -278,8 +279,10 @@ async def commit_with_packets_in_stages(dut):
     last_old = max(slot.cycle for slot in packets if slot.epoch == 0)
     first_new = min(slot.cycle for slot in packets if slot.epoch == 1)
     dut._log.info("commit written in cycle %d, last old-epoch slot in cycle %d, first new-epoch slot in "
-                  "cycle %d", commit_start, last_old, first_new)
+                  "cycle %d, %d cycles apart against %d cycles of stages", commit_start, last_old, first_new,
+                  first_new - last_old, STAGE_CYCLES * stages)
     assert sum(e.scoreboard.received) == sent, f"received {e.scoreboard.received} of {sent} frames"
+    assert max(slot.cycle for slot in packets) > first_new + 200, "the traffic ended before the switch"
 
     # a packet's queue names exactly one epoch, the one it was admitted with
     epochs = {(slot.port, slot.ts_ingress): slot.epoch for slot in packets}
@@ -292,10 +295,11 @@ async def commit_with_packets_in_stages(dut):
             seen[epoch] += 1
     assert all(seen.values()), f"egress frames per epoch bit {seen}"
 
-    # the corner itself: an old-epoch packet can be in the stages at the switch only if the
-    # parser sent one within the stage latency of the end of the copy
-    assert last_old > commit_start + LOAD_BUSY_CYCLES - STAGE_CYCLES * stages, \
-        "the parser drained before the stages copied their action words, so no packet was in flight at the switch"
+    # the corner itself: the first new-epoch packet enters stage 0 before the last old-epoch
+    # packet has left the last stage
+    assert first_new - last_old < STAGE_CYCLES * stages, \
+        f"the first new-epoch packet left the parser {first_new - last_old} cycles after the last old-epoch " \
+        f"one, so the stages never held both epochs"
 
 
 @cocotb.test()
