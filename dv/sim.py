@@ -190,6 +190,11 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                               extra_sources=extra_sources, private=private,
                               hierarchical=hierarchical)
     cases = "-".join(testcase) if isinstance(testcase, list) else testcase or "all"
+    # a mutant run of the combined copy selects its row at run time
+    mutant = os.environ.get("LGS_MUTANT")
+    if mutant:
+        plusargs = [*plusargs, f"+lgs_mutant={mutant}"]
+        cases = f"{cases}_{mutant}"
     results = build_dir / f"results_{test_module}_{cases}_{seed}.xml"
     if coverage_on():
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)

@@ -2,9 +2,9 @@
 miters that back the waivers of waived.txt.
 
 An eqy proof in proofs/ reads the unchanged RTL as gold and a copy with the
-row's mutant applied, exactly as run_mutants.py applies it, as gate. A miter
-in proofs/ is a SymbiYosys task that loads the original module beside a
-mutated copy renamed with a _mutant suffix. A proof that fails, cannot run
+row's line replaced by its new text, as on a copy of its own in
+run_mutants.py, as gate. A miter in proofs/ is a SymbiYosys task that loads
+the original module beside a mutated copy renamed with a _mutant suffix. A proof that fails, cannot run
 or leaves its result open fails the run.
 """
 
