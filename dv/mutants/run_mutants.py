@@ -261,7 +261,17 @@ def copy_tree(tree, keep_builds=False):
         shutil.copytree(ROOT / item, tree / item, ignore=shutil.ignore_patterns("__pycache__"))
 
 
-def environment(tree, cases, mutated=None, selected=None):
+def failure_limit(args):
+    """Failures after which cocotb stops a mutant's run: one more than the known
+    failures of any cocotb module in the directories of the row's test."""
+    known = known_per_module()
+    folders = {(ROOT / arg.split("::")[0]) for arg in args}
+    folders = {folder if folder.is_dir() else folder.parent for folder in folders}
+    modules = {path.stem for folder in folders for path in folder.glob("tb_*.py")}
+    return 1 + max((known.get(module, 0) for module in modules), default=0)
+
+
+def environment(tree, cases, mutated=None, selected=None, limit=None):
     env = dict(os.environ, LGS_BUILD=str(tree / "build"))
     for name in ("LGS_TESTCASE", "LGS_MUTATED", "LGS_MUTANT", "LGS_COVERAGE"):
         env.pop(name, None)
@@ -271,10 +281,9 @@ def environment(tree, cases, mutated=None, selected=None):
         env["LGS_MUTATED"] = mutated
     if selected:
         env["LGS_MUTANT"] = selected
-    if mutated:
-        # cocotb stops a mutant's run at the failure after the known failures
-        # of a module, which is enough to decide a kill
-        env["COCOTB_MAX_FAILURES"] = str(1 + max(known_per_module().values(), default=0))
+    if limit:
+        # one failure more than the known ones is enough to decide a kill
+        env["COCOTB_MAX_FAILURES"] = str(limit)
     # a copy of its own differs from the combined copy in a few lines, so most
     # of its C++ compiles to objects already built
     if shutil.which("ccache"):
@@ -364,7 +373,7 @@ def unselected(spec):
     return outcome, detail, wall, cpu
 
 
-def mutant(row, own_copy):
+def mutant(row, own_copy, line=None):
     """Run one row, selected in the combined copy or on a copy of its own."""
     args, cases = test_args(row)
     if own_copy:
@@ -375,11 +384,12 @@ def mutant(row, own_copy):
         if text is None:
             return reason, "", None, 0.0, 0.0
         source.write_text(text)
-        env = environment(tree, cases, mutated=row["file"])
+        env = environment(tree, cases, mutated=row["file"], limit=failure_limit(args))
         log_name, selected = "pytest.log", None
     else:
-        tree, line = COMBINED, None
-        env = environment(tree, cases, mutated=row["file"], selected=row["id"])
+        tree, line = COMBINED, line
+        env = environment(tree, cases, mutated=row["file"], selected=row["id"],
+                          limit=failure_limit(args))
         log_name, selected = f"{row['id']}.log", row["id"]
     code, wall, cpu = run_pytest(tree, args, env, log_name)
     outcome, detail = verdict(tree, code, log_name, selected)
@@ -472,7 +482,9 @@ def main(argv):
         for row in rows:
             if (tuple(test_args(row)[0]), test_args(row)[1]) == spec and row["id"] not in results:
                 own = own_copies or row["id"] in left
-                queue.put(lambda row=row, own=own: results.__setitem__(row["id"], mutant(row, own)))
+                line = placed.get(row["id"], (None,))[0]
+                queue.put(lambda row=row, own=own, line=line:
+                          results.__setitem__(row["id"], mutant(row, own, line)))
 
     for spec in specs:
         queue.put(lambda spec=spec: run_spec(spec))
