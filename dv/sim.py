@@ -3,6 +3,9 @@
 import fcntl
 import hashlib
 import os
+import resource
+import shutil
+import time
 from xml.etree import ElementTree
 from pathlib import Path
 
@@ -32,11 +35,38 @@ SIM_ARGS = [
 # nearly half of the C++.
 MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+
+def cache_vars():
+    """make variables that let every build compile the Verilator and cocotb runtime once.
+
+    The runtime objects of one coverage setting are the same in every build, and ccache hands
+    them from the first build to the others. The mutant runs set a cache of their own.
+    """
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return []
+    return ["OBJCACHE=ccache", f"CCACHE_DIR={BUILD / 'ccache'}", f"CCACHE_BASEDIR={BUILD}",
+            "CCACHE_NOHASHDIR=1", "CCACHE_MAXSIZE=4G"]
+
+
 # With LGS_COVERAGE=1 every build carries line, branch and cover-statement coverage, and every
 # run writes its own data file for make coverage to merge.
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_DATA = BUILD / "coverage" / "data"
 COVERAGE_BINDS = ROOT / "dv" / "coverage"
+
+
+def record_time(kind, name, start, cpu_start):
+    """Append the wall and processor time of one build or run to times.tsv of the build folder."""
+    cpu = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = cpu.ru_utime + cpu.ru_stime - cpu_start
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with open(BUILD / "times.tsv", "a") as log:
+        log.write(f"{kind}\t{name}\t{time.monotonic() - start:.1f}\t{cpu:.1f}\n")
+
+
+def children_cpu():
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    return usage.ru_utime + usage.ru_stime
 
 
 def coverage_on():
@@ -72,7 +102,7 @@ class _Verilator(Verilator):
             cocotb_main = str(Path(cocotb_tools.config.share_dir) / "lib" / "verilator" / "verilator.cpp")
             assert cmds[0].count(cocotb_main) == 1, "cocotb's Verilator main not in the build command"
             cmds[0] = [str(coverage_main(self.build_dir)) if arg == cocotb_main else arg for arg in cmds[0]]
-        cmds[-1] = [*cmds[-1], *MAKE_VARS]
+        cmds[-1] = [*cmds[-1], *MAKE_VARS, *cache_vars()]
         return cmds
 
 
@@ -156,6 +186,7 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
         if not (stamp.exists() and stamp.read_text() == digest.hexdigest() and (build_dir / toplevel).exists()):
             stamp.unlink(missing_ok=True)
             (build_dir / "Vtop__hierMkArgs.f").unlink(missing_ok=True)
+            start, cpu_start = time.monotonic(), children_cpu()
             runner.build(
                 sources=sources,
                 includes=[RTL / "include"],
@@ -165,6 +196,7 @@ def build(toplevel, filelists, build_name, parameters=None, extra_sources=(), pr
                 build_dir=build_dir,
                 timescale=("1ns", "1ps"),
             )
+            record_time("build", build_name, start, cpu_start)
             stamp.write_text(digest.hexdigest())
         fcntl.flock(lock, fcntl.LOCK_UN)
     return runner, build_dir
@@ -196,6 +228,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
         data = COVERAGE_DATA / f"{build_name}.{test_module}.{cases}.{seed}.dat"
         plusargs = [*plusargs, f"+verilator+coverage+file+{data}"]
     # the runner exits when a test fails; the results file then says which
+    start, cpu_start = time.monotonic(), children_cpu()
     try:
         runner.test(
             test_module=test_module,
@@ -215,6 +248,8 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
         exit_code = stop.code
         if not results.exists():
             raise
+    finally:
+        record_time("run", f"{build_name} {test_module} {cases}", start, cpu_start)
     total, _ = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
     failed = failed_tests(results)
