@@ -16,10 +16,12 @@ def test_action_alu():
                        STAGE_RTL / "lgs_action_pick.sv",
                        STAGE_RTL / "lgs_action_slot.sv",
                        STAGE_RTL / "lgs_action_merge.sv",
-                       STAGE_RTL / "lgs_action_alu.sv"],
+                       STAGE_RTL / "lgs_action_alu.sv",
+                       HERE / "lgs_action_alu.vlt"],
         test_module="tb_action",
         test_dir=HERE,
         build_name="action_alu",
+        private=True,
     )
 
 
