@@ -19,8 +19,9 @@ def test_common():
     sim.run(
         toplevel="lgs_common_tb",
         filelists=["lgs_common.f"],
-        extra_sources=[HERE / "lgs_common_tb.sv", *CHECKERS],
+        extra_sources=[HERE / "lgs_common_tb.sv", HERE / "lgs_common_tb.vlt", *CHECKERS],
         test_module="tb_common",
         test_dir=HERE,
         build_name="common",
+        private=True,
     )

@@ -38,9 +38,11 @@ def test_csum_region():
     sim.run(
         toplevel="lgs_csum_region",
         filelists=["lgs_common.f"],
+        extra_sources=[HERE / "lgs_csum_region.vlt"],
         test_module="tb_csum_region",
         test_dir=HERE,
         build_name="csum_region",
+        private=True,
     )
 
 
@@ -48,9 +50,11 @@ def test_csum_region_window():
     sim.run(
         toplevel="lgs_csum_region",
         filelists=["lgs_common.f"],
+        extra_sources=[HERE / "lgs_csum_region.vlt"],
         test_module="tb_csum_region",
         test_dir=HERE,
         build_name="csum_region_32",
+        private=True,
         parameters={"WINDOW_WORDS": 32},
         testcase="region_window",
         plusargs=["+window_words=32"],

@@ -1,0 +1,3 @@
+`verilator_config
+// the testbench drives and samples only the ports
+public_flat_rw -module "lgs_csum_region" -var "*"
