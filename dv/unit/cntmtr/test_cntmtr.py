@@ -10,6 +10,7 @@ SOURCES = [
     RTL / "lgs_cntmtr_cnt.sv",
     RTL / "lgs_cntmtr_mtr.sv",
     RTL / "lgs_cntmtr.sv",
+    HERE / "lgs_cntmtr.vlt",
 ]
 
 
@@ -21,4 +22,5 @@ def test_cntmtr():
         test_module="tb_cntmtr",
         test_dir=HERE,
         build_name="cntmtr",
+        private=True,
     )

@@ -13,10 +13,11 @@ def test_deparse():
     sim.run(
         toplevel="lgs_deparse_tb",
         filelists=["lgs_deparse.f"],
-        extra_sources=[HERE / "lgs_deparse_tb.sv", *CREDIT_SVA],
+        extra_sources=[HERE / "lgs_deparse_tb.sv", HERE / "lgs_deparse_tb.vlt", *CREDIT_SVA],
         test_module="tb_deparse",
         test_dir=HERE,
         build_name="deparse",
+        private=True,
     )
 
 
@@ -24,10 +25,11 @@ def test_deparse_twelve_stages():
     sim.run(
         toplevel="lgs_deparse_tb",
         filelists=["lgs_deparse.f"],
-        extra_sources=[HERE / "lgs_deparse_tb.sv", *CREDIT_SVA],
+        extra_sources=[HERE / "lgs_deparse_tb.sv", HERE / "lgs_deparse_tb.vlt", *CREDIT_SVA],
         test_module="tb_deparse",
         test_dir=HERE,
         build_name="deparse_12",
+        private=True,
         parameters={"NUM_STAGES": 12},
         testcase="header_rows_deep",
         plusargs=["+num_stages=12"],

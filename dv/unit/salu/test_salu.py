@@ -11,6 +11,7 @@ SOURCES = [
     RTL / "lgs_salu.sv",
     sim.ROOT / "dv" / "formal" / "lgs_salu_sva.sv",
     sim.ROOT / "dv" / "formal" / "lgs_salu_bind.sv",
+    HERE / "lgs_salu.vlt",
 ]
 
 
@@ -26,4 +27,5 @@ def test_salu(depth, array, monkeypatch):
         test_dir=HERE,
         build_name=f"salu_{depth}_{array}",
         parameters={"DEPTH": depth, "ARRAY": array},
+        private=True,
     )
