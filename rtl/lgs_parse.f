@@ -11,6 +11,8 @@ rtl/parse/lgs_parse_hit.sv
 rtl/parse/lgs_parse_step.sv
 rtl/parse/lgs_parse_place.sv
 rtl/parse/lgs_parse_ctx.sv
+rtl/parse/lgs_parse_window.sv
+rtl/parse/lgs_parse_run.sv
 rtl/parse/lgs_parse_extract.sv
 rtl/parse/lgs_parse_engine.sv
 rtl/parse/lgs_parse_arbiter.sv

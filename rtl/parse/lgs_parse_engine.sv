@@ -38,6 +38,9 @@ module lgs_parse_engine
   lgs_parse_step_t                                              step;
   logic                                                         kill;
   logic                [      LocalW-1:0]                       kill_ctx;
+  logic                [ WindowBytes-1:0][            7:0]      step_window;
+  logic                [ RunMaxBytes-1:0][            7:0]      run_data;
+  lgs_parse_apply_t                                             checked;
   lgs_parse_apply_t                                             apply;
   lgs_parse_update_t                                            update;
   lgs_parse_write_t                                             write;
@@ -119,17 +122,42 @@ module lgs_parse_engine
 
   assign policy_state_o = step.state;
 
+  // window of the stepping context, taken in the use cycle
+  lgs_parse_window u_window (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (read.valid),
+      .ctx_i   (read.ctx),
+      .window_i(window),
+      .window_o(step_window)
+  );
+
   // checks, window reads and sums
   lgs_parse_extract u_extract (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .step_i    (step),
-      .window_i  (window),
+      .window_i  (step_window),
       .kill_o    (kill),
       .kill_ctx_o(kill_ctx),
       .policy_i  (policy_i),
-      .apply_o   (apply)
+      .apply_o   (checked)
   );
+
+  // run extract
+  lgs_parse_run u_run (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (step.valid),
+      .pos_i   (step.run_pos[7:0]),
+      .window_i(step_window),
+      .data_o  (run_data)
+  );
+
+  always_comb begin
+    apply          = checked;
+    apply.run_data = run_data;
+  end
 
   // placement into the phv
   lgs_parse_place u_place (

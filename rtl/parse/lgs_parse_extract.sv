@@ -4,17 +4,17 @@ module lgs_parse_extract
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                                      clk_i,
-    input  logic                                                      rst_ni,
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
     // the state of the step reads the policy outside
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_parse_step_t                                           step_i,
+    input  lgs_parse_step_t                         step_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             [CtxPerEngine-1:0][WindowBytes-1:0][7:0] window_i,
-    output logic                                                      kill_o,
-    output logic             [      LocalW-1:0]                       kill_ctx_o,
-    input  lgs_policy_e                                               policy_i,
-    output lgs_parse_apply_t                                          apply_o
+    input  logic             [WindowBytes-1:0][7:0] window_i,
+    output logic                                    kill_o,
+    output logic             [     LocalW-1:0]      kill_ctx_o,
+    input  lgs_policy_e                             policy_i,
+    output lgs_parse_apply_t                        apply_o
 );
 
   typedef struct packed {
@@ -24,7 +24,6 @@ module lgs_parse_extract
     logic                               last;
     lgs_perr_e                          perr;
     logic [8:0]                         payload_off;
-    logic [RunMaxBytes-1:0][7:0]        run_data;
     logic [RunLenW-1:0]                 run_bytes;
     logic [DstW-1:0]                    dst;
     logic [NumFieldExtracts-1:0]        fx_en;
@@ -40,28 +39,16 @@ module lgs_parse_extract
   lgs_parse_apply_t                                  apply_d;
   lgs_parse_apply_t                                  apply_q;
 
-  // x1: window reads
-  logic             [     WindowBytes-1:0][7:0]      window;
-  logic             [     RunMaxBytes-1:0][7:0]      run_data;
+  // x1: window reads, the run bytes apart
   logic             [NumFieldExtracts-1:0][3:0][7:0] fx_raw;
   logic             [                 1:0][7:0]      total_raw;
   logic             [   CsumAddrBytes-1:0][7:0]      addr_raw;
-
-  assign window = window_i[step_i.ctx];
-
-  lgs_parse_shift #(
-      .OUT_BYTES(RunMaxBytes)
-  ) u_run (
-      .window_i(window),
-      .pos_i   (step_i.run_pos[7:0]),
-      .data_o  (run_data)
-  );
 
   for (genvar f = 0; f < NumFieldExtracts; f++) begin : g_fx
     lgs_parse_shift #(
         .OUT_BYTES(4)
     ) u_field (
-        .window_i(window),
+        .window_i(window_i),
         .pos_i   (step_i.fx_pos[f][7:0]),
         .data_o  (fx_raw[f])
     );
@@ -70,7 +57,7 @@ module lgs_parse_extract
   lgs_parse_shift #(
       .OUT_BYTES(2)
   ) u_total (
-      .window_i(window),
+      .window_i(window_i),
       .pos_i   (step_i.lc_pos[7:0]),
       .data_o  (total_raw)
   );
@@ -78,7 +65,7 @@ module lgs_parse_extract
   lgs_parse_shift #(
       .OUT_BYTES(CsumAddrBytes)
   ) u_addr (
-      .window_i(window),
+      .window_i(window_i),
       .pos_i   (step_i.addr_pos),
       .data_o  (addr_raw)
   );
@@ -184,7 +171,6 @@ module lgs_parse_extract
     x2_d.payload_off = x2_d.apply ? CursorW'(step_i.next_cursor) : step_i.cursor;
 
     // run extract
-    x2_d.run_data    = run_data;
     x2_d.run_bytes   = step_i.run_bytes;
     x2_d.dst         = DstW'(action.run_dst) + stack_off;
 
@@ -257,7 +243,8 @@ module lgs_parse_extract
     apply_d.perr = x2_q.perr;
     apply_d.policy = x2_q.perr == PerrNone ? PolicyContinue : policy_i;
     apply_d.payload_off = x2_q.payload_off;
-    apply_d.run_data = x2_q.run_data;
+    // the run leaf supplies the run bytes beside this record
+    apply_d.run_data = '0;
     apply_d.run_bytes = x2_q.run_bytes;
     apply_d.dst = x2_q.dst;
     apply_d.fx_en = x2_q.fx_en;
