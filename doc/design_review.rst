@@ -70,7 +70,7 @@ Architecture review
      - With two interleaved packets and two windows per engine, a fetch can
        start only when a packet finishes.
      - high
-     - Four contexts per engine, six since the three-cycle step (DR16).
+     - Four contexts per engine, eight since the three-cycle step (DR16).
      - parse ``test_throughput`` (one slot per cycle with 8-step frames on four
        ports)
    * - DR7
@@ -251,8 +251,10 @@ the changed plan only.
        leaf (``lgs_parse_key``) compares against entry values driven from the
        storage flops, the first-hit read (``lgs_parse_hit``) is registered,
        and the use leaf (``lgs_parse_step``) holds the state, cursor,
-       lookahead positions, depth counters and step count. The extracts
-       (``lgs_parse_extract``, ``lgs_parse_place``) reach the context later.
+       lookahead positions, depth counters and step count. The window of the
+       stepping context is registered in the use cycle (``lgs_parse_window``),
+       and the extracts (``lgs_parse_extract``, ``lgs_parse_run``,
+       ``lgs_parse_place``) reach the context later.
      - parse ``test_throughput`` and ``test_engine_capacity`` (8.000 steps per
        cycle, 1.000 per engine), ``test_random_entries``,
        ``test_error_first_and_last_step``; leaf synthesis in the README
@@ -261,8 +263,8 @@ the changed plan only.
        its port wait behind it, so the port buffer drops good frames when
        budget frames recur faster than the spare capacity drains the backlog.
      - high
-     - Six contexts per engine (48 in all), a reset share of 24 per port and
-       at most 12 frames of a port being parsed. Lane credits and header rows
+     - Eight contexts per engine (64 in all), a reset share of 32 per port
+       and at most 16 frames of a port being parsed. Lane credits and header rows
        stay at 64 and 128, because the round trip grows by 8 cycles.
      - top level ``tb_targets.line_rate_64`` and
        ``tb_targets.line_rate_budget`` at eight stages (figures in the
@@ -272,7 +274,7 @@ the changed plan only.
        left it, about 108 cycles behind a budget frame.
      - medium
      - Kept. The parser format document states the pause and its bound of
-       337 cycles with frames of at most 32 steps.
+       433 cycles with frames of at most 32 steps.
      - parse ``test_commit_beside_budget_frames`` (four commits with 8-step
        and budget frames in flight, pauses of 45 to 120 cycles),
        ``test_commit_pause``; top level ``tb_targets.latency_commit`` at eight

@@ -285,14 +285,14 @@ Bits     Field             Meaning
 7:0      ``init_state``    state of the first step
 15:8     ``init_off0``     offset of lookahead piece 0 of the first step
 23:16    ``init_off1``     offset of lookahead piece 1 of the first step
-29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 48
+29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 63
 35:30    ``share[1]``      same for port 1
 41:36    ``share[2]``      same for port 2
 47:42    ``share[3]``      same for port 3
 95:48    reserved          written as zero and ignored
 =======  ================  ===================================================
 
-Reset sets every share to 24 and every other field of the global entry, every
+Reset sets every share to 32 and every other field of the global entry, every
 policy (drop) and every TCAM entry (invalid) to zero, in both the shadow and
 the active copy. A share of zero stops admission from its port. Beats with an
 index or chunk outside the ranges above are ignored.
@@ -343,7 +343,7 @@ at zero after reset. Every slot on ``slot_o``, whatever its kind, carries a
 Admission
 ^^^^^^^^^
 
-The parser has 48 contexts, six in each of eight engines. A context holds the
+The parser has 64 contexts, eight in each of eight engines. A context holds the
 window, the PHV being built and the finished slot. It is taken when a frame is
 admitted and freed when the output arbiter chooses the slot of that frame.
 
@@ -363,7 +363,7 @@ when all of the following hold:
 * its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
 * the port holds fewer contexts than its share,
-* fewer than 12 frames of the port are being parsed (admitted and without
+* fewer than 16 frames of the port are being parsed (admitted and without
   their last step), counted as in the cycle before,
 * an engine can take a frame (see below),
 * it had no frame popped in the two cycles before.
@@ -385,7 +385,7 @@ its port no longer counts, and neither does a frame that has taken six steps,
 because within two more steps it ends or yields its step slot (see `Capacity
 and latency`_). The count lags the steps by one cycle.
 
-The limit of 12 frames being parsed per port is a quarter of the contexts. It
+The limit of 16 frames being parsed per port is a quarter of the contexts. It
 keeps a port whose frames run long, such as a port of budget-exhausting
 frames, from holding the contexts that the frames of the other ports need
 while they are parsed. The port's share limits the contexts held in all.
@@ -432,13 +432,13 @@ Configuration beats may arrive at any time and change the shadow copy only.
 
 The pause lasts as long as the slowest frame in flight at the load. Such a
 frame waits for its window. Because no frame is admitted during the pause, its
-engine then holds at most six frames of up to 32 steps, and since the engine
+engine then holds at most eight frames of up to 32 steps, and since the engine
 takes a step in every cycle in which one of them is ready, all of them end
-within 192 cycles. The frame then takes 9 cycles for the extract pipeline and
+within 256 cycles. The frame then takes 9 cycles for the extract pipeline and
 the output arbiter, and its slot leaves after those of the older frames of
-its port, one every two cycles at worst for 48 contexts. With every window
+its port, one every two cycles at worst for 64 contexts. With every window
 word granted within 10 cycles of its request, the pause is therefore at most
-40 + 192 + 9 + 96 = 337 cycles from the load pulse to the deassertion of
+40 + 256 + 9 + 128 = 433 cycles from the load pulse to the deassertion of
 ``commit_busy_o``. With frames of at most eight steps it is
 far shorter, because no frame holds a step slot for more than 24 cycles.
 

@@ -3,7 +3,7 @@ package lgs_parse_pkg;
   import lgs_pkg::*;
 
   // contexts and step slots
-  localparam int unsigned CtxPerEngine = 6;
+  localparam int unsigned CtxPerEngine = 8;
   localparam int unsigned StepSlots = 3;
   localparam int unsigned EngineLoadMax = 2 * StepSlots;
   localparam int unsigned YieldSteps = 8;

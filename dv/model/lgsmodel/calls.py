@@ -26,7 +26,7 @@ class Calls:
     def parser_policy(self, state, policy):
         return self.cfg_write(enc.CFG_PARSE_POLICY, state, policy & 3)
 
-    def parser_global(self, init_state, init_off0=0, init_off1=0, shares=(12, 12, 12, 12)):
+    def parser_global(self, init_state, init_off0=0, init_off1=0, shares=(16, 16, 16, 16)):
         entry = PARSE_GLOBAL.pack(init_state=init_state, init_off0=init_off0, init_off1=init_off1,
                                   **{"share%d" % p: s for p, s in enumerate(shares)})
         return self.cfg_write(enc.CFG_PARSE_GLOBAL, 0, entry)

@@ -33,7 +33,7 @@ ENTRY = Layout(
 
 GLOBAL = Layout(("init_state", 0, 8), ("init_off0", 8, 8), ("init_off1", 16, 8),
                 ("share0", 24, 6), ("share1", 30, 6), ("share2", 36, 6), ("share3", 42, 6))
-GLOBAL_RESET = GLOBAL.pack(share0=24, share1=24, share2=24, share3=24)
+GLOBAL_RESET = GLOBAL.pack(share0=32, share1=32, share2=32, share3=32)
 
 
 def fx(dst, size, off):
