@@ -187,8 +187,9 @@ async def test_contention(dut):
             head = int(arb.head.value)
             probe["waits"] += bin(done & ~head).count("1")
             in_use = int(disp.in_use_q.value)
+            width = len(disp.in_use_q.value) // 4
             for p in range(4):
-                n = (in_use >> (6 * p)) & 0x3F
+                n = (in_use >> (width * p)) & ((1 << width) - 1)
                 probe["in_use"][p] = max(probe["in_use"][p], n)
 
     cocotb.start_soon(watch())

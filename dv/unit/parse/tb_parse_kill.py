@@ -10,8 +10,6 @@ from parse_model import (PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_STACK, PE
 from tb_parse import error_frames, good_frames, loop_frame
 
 ENGINES = 8
-CONTEXTS = 6
-CTX_W = (CONTEXTS - 1).bit_length()
 
 # errors found by the checks after the use cycle, each of which kills its frame
 CHECKED = (PERR_TRUNC, PERR_LEN_MIN, PERR_LEN_MATCH, PERR_STACK)
@@ -28,6 +26,8 @@ class StepCounter:
     def __init__(self, dut):
         self.steps = [dut.u_parse.g_engine[e].u_engine.u_step for e in range(ENGINES)]
         self.kills = [dut.u_parse.g_engine[e].u_engine.u_extract.kill_q for e in range(ENGINES)]
+        self.contexts = len(self.steps[0].term_q.value)
+        self.ctx_w = (self.contexts - 1).bit_length()
         self.counts = {name: [0] * ENGINES for name in ("used", "done", "killed")}
         self.window = {name: [0] * ENGINES for name in ("cycles", "picks")}
         self.ready3 = [False] * ENGINES
@@ -37,15 +37,15 @@ class StepCounter:
         """Contexts that can take another step: fetched, not ended, not ending in this cycle."""
         step = self.steps[e]
         view = step.view_i.value
-        width = len(view) // CONTEXTS
+        width = len(view) // self.contexts
         out = ~int(step.term_q.value)
         if int(step.kill_i.value):
             out &= ~(1 << int(step.kill_ctx_i.value))
         use = step.step_d.value
         use_bits = int(use)
-        if top_bit(use_bits, len(use), 0) and (use_bits >> (len(use) - 2 - CTX_W)) & 1:
+        if top_bit(use_bits, len(use), 0) and (use_bits >> (len(use) - 2 - self.ctx_w)) & 1:
             out &= ~(1 << int(step.uc.value))
-        return sum(top_bit(int(view), width, c) and (out >> c) & 1 for c in range(CONTEXTS))
+        return sum(top_bit(int(view), width, c) and (out >> c) & 1 for c in range(self.contexts))
 
     def sample(self):
         for e in range(ENGINES):
