@@ -203,30 +203,35 @@ module lgs_parse_extract
     x2_d.addr_pair = addr_pair;
   end
 
-  // address words of the role, summed in pairs. the use cycle has placed the span on the
-  // source address of either ip version
+  // address words summed in pairs. the use cycle has placed the span on the source address of
+  // either ip version, and the pairs outside the role are cleared in x2, because the shifter
+  // and the pair adder already fill this cycle
   always_comb begin
     for (int i = 0; i < CsumAddrWords; i++) begin
       addr_word[i] = {addr_raw[2*i], addr_raw[2*i+1]};
-      unique case (action.csum)
-        CsumIpv4: if (i >= CsumIpv4Words) addr_word[i] = '0;
-        CsumIpv6: ;
-        default:  addr_word[i] = '0;
-      endcase
     end
     for (int j = 0; j < CsumPairs; j++) begin
       addr_pair[j] = 17'(addr_word[2*j]) + 17'(addr_word[2*j+1]);
     end
   end
 
-  // x2: address sum as a balanced tree, folded when the context is written
+  // x2: pairs of the role, then the address sum as a balanced tree, folded when the context
+  // is written
+  logic [  CsumPairs-1:0][16:0] role_pair;
   logic [CsumPairs/2-1:0][17:0] addr_quad;
   logic [            1:0][18:0] addr_half;
   logic [   CsumRawW-1:0]       addr_sum;
 
   always_comb begin
+    for (int j = 0; j < CsumPairs; j++) begin
+      unique case (x2_q.csum_role)
+        CsumIpv4: role_pair[j] = (j < CsumIpv4Words / 2) ? x2_q.addr_pair[j] : '0;
+        CsumIpv6: role_pair[j] = x2_q.addr_pair[j];
+        default:  role_pair[j] = '0;
+      endcase
+    end
     for (int k = 0; k < CsumPairs / 2; k++) begin
-      addr_quad[k] = 18'(x2_q.addr_pair[2*k]) + 18'(x2_q.addr_pair[2*k+1]);
+      addr_quad[k] = 18'(role_pair[2*k]) + 18'(role_pair[2*k+1]);
     end
     addr_half[0] = 19'(addr_quad[0]) + 19'(addr_quad[1]);
     addr_half[1] = 19'(addr_quad[2]) + 19'(addr_quad[3]);
@@ -269,6 +274,7 @@ module lgs_parse_extract
   assign apply_o = apply_q;
 
   `LGS_ASSERT_KNOWN(ApplyValidKnown_A, apply_q.valid, clk_i, !rst_ni)
+  `LGS_ASSERT_INIT(Ipv4WholePairs_A, CsumIpv4Words % 2 == 0)
   `LGS_ASSERT(LastStopsContext_A, x2_q.valid && x2_q.last |-> ##3 !(x2_q.valid && x2_q.ctx == $past
                                   (x2_q.ctx, 3)), clk_i, !rst_ni)
   `LGS_ASSERT(PolicyKnown_A, x2_q.valid && x2_q.last |-> !$isunknown(policy_i), clk_i, !rst_ni)
