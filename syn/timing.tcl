@@ -102,8 +102,11 @@ if { [llength $reset_ports] > 0 } {
 }
 
 # Synthesis leaves high-fanout nets unbuffered, which alone puts some flops a
-# nanosecond behind. Repair slew and load as the flow does before placement.
+# nanosecond behind. Buffer the ports as global placement does, so that a port
+# that fans out widely is not left on the parent's driver, then repair slew and
+# load as the flow does before placement.
 set before [llength [get_cells *]]
+buffer_ports
 repair_design -pre_placement
 set buffers [expr {[llength [get_cells *]] - $before}]
 
