@@ -2,6 +2,7 @@
 """Reset of a leaf netlist from unknown state, in Icarus with the ASAP7 cell models."""
 
 import argparse
+import gzip
 import os
 import re
 import subprocess
@@ -17,6 +18,9 @@ CONTROL = re.compile(r"valid|ready|allow|done|busy|hit|write")
 EVENT = re.compile(r"_evt_o$")
 RESET_CYCLES = 8
 FLUSH_CYCLES = 16
+LIBRARIES = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz",
+             "OA_RVT_SS_nldm_211120.lib.gz", "SEQ_RVT_SS_nldm_220123.lib",
+             "SIMPLE_RVT_SS_nldm_211120.lib.gz"]
 
 
 def cell_models():
@@ -25,6 +29,176 @@ def cell_models():
     if not models:
         sys.exit(f"no cell models in {cells}")
     return models
+
+
+class CellLibrary:
+    """Pin directions of the standard cells, and the clear and preset pins of their flops."""
+
+    def __init__(self):
+        lib_dir = Path(os.environ["FLOW_HOME"]) / "platforms/asap7/lib/NLDM"
+        self.outputs, self.inputs, self.state, self.resets = {}, {}, set(), {}
+        for name in LIBRARIES:
+            path = lib_dir / f"asap7sc7p5t_{name}"
+            opener = gzip.open if path.suffix == ".gz" else open
+            with opener(path, "rt") as handle:
+                self.read(handle.read())
+        if not self.outputs:
+            sys.exit(f"no cells read from {lib_dir}")
+
+    def read(self, text):
+        for block in re.split(r"\n\s*cell\s*\(", text)[1:]:
+            cell = block.split(")", 1)[0].strip().strip('"')
+            pins = re.findall(r"\bpin\s*\(\s*\"?(\w+)\"?\s*\)\s*\{\s*([^{}]*?)direction\s*:\s*(\w+)",
+                              block)
+            self.outputs[cell] = {pin for pin, _, direction in pins if direction == "output"}
+            self.inputs[cell] = {pin for pin, _, direction in pins if direction == "input"}
+            if re.search(r"\b(ff|latch)\s*\(", block):
+                self.state.add(cell)
+                names = re.findall(r"\b(?:clear|preset)\s*:\s*\"!?\s*(\w+)\"", block)
+                self.resets[cell] = {name for name in names if name in self.inputs[cell]}
+                if re.search(r"\blatch\s*\(", block):
+                    self.resets[cell] = set()
+
+
+def split_bits(expression, widths):
+    """Bits of a port connection or assignment, most significant first; constants are None."""
+    expression = expression.strip()
+    if not expression:
+        return []
+    if expression.startswith("{"):
+        bits = []
+        for part in top_level_parts(expression[1:-1]):
+            bits += split_bits(part, widths)
+        return bits
+    constant = re.fullmatch(r"(\d+)'[bhdo][0-9a-fA-FxXzZ_]+", expression)
+    if constant:
+        return [None] * int(constant.group(1))
+    if re.fullmatch(r"\d+", expression):
+        return [None] * 32
+    select = re.fullmatch(r"(\\\S+\s|\w+)\s*\[(\d+)(?::(\d+))?\]", expression)
+    if select:
+        name, msb = select.group(1).strip(), int(select.group(2))
+        lsb = int(select.group(3)) if select.group(3) else msb
+        step = -1 if msb >= lsb else 1
+        return [f"{name}[{bit}]" for bit in range(msb, lsb + step, step)]
+    name = expression.strip()
+    if name in widths:
+        msb, lsb = widths[name]
+        step = -1 if msb >= lsb else 1
+        return [f"{name}[{bit}]" for bit in range(msb, lsb + step, step)]
+    return [name]
+
+
+def top_level_parts(text):
+    parts, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        if char in "{(":
+            depth += 1
+        elif char in "})":
+            depth -= 1
+        elif char == "," and depth == 0:
+            parts.append(text[start:index])
+            start = index + 1
+    parts.append(text[start:])
+    return parts
+
+
+def unreset_outputs(netlist, library):
+    """Output bits whose sequential fan-in holds a flop without reset, a latch, a RAM
+    macro or an undriven net. The other output bits are set by reset alone once the
+    inputs are known."""
+    text = re.sub(r"\(\*.*?\*\)|//[^\n]*|/\*.*?\*/", " ", netlist.read_text(), flags=re.S)
+    body = text.split(";", 1)[1].split("endmodule")[0]
+    widths, ports, drivers, loads = {}, {}, {}, {}
+    sources, cells = set(), []
+    for statement in body.split(";"):
+        statement = statement.strip()
+        if not statement:
+            continue
+        declaration = re.match(r"(input|output|inout|wire)\b\s*(?:\[(\d+):(\d+)\])?\s*(.+)$",
+                               statement, re.S)
+        if declaration:
+            kind, msb, lsb, names = declaration.groups()
+            for name in names.split(","):
+                name = name.strip()
+                if msb is not None:
+                    widths[name] = (int(msb), int(lsb))
+                if kind != "wire":
+                    ports[name] = kind
+            continue
+        assignment = re.match(r"assign\s+(.+?)\s*=\s*(.+)$", statement, re.S)
+        if assignment:
+            left = split_bits(assignment.group(1), widths)
+            right = split_bits(assignment.group(2), widths)
+            right = [None] * (len(left) - len(right)) + right
+            for target, source in zip(left, right[-len(left):]):
+                drivers[target] = ("assign", source)
+                if source is not None:
+                    loads.setdefault(source, []).append(("net", target))
+            continue
+        instance = re.match(r"(\\\S+|\w+)\s+(\\\S+|\w+)\s*\((.*)\)$", statement, re.S)
+        if not instance:
+            raise ValueError(f"unparsed statement: {statement[:80]}")
+        pins = {}
+        for pin, expression in re.findall(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)",
+                                          instance.group(3)):
+            pins[pin] = split_bits(expression, widths)
+        # taps, fillers and decaps have no signal pins
+        if pins:
+            cells.append((instance.group(1), pins))
+
+    # drivers and loads of every net bit
+    constants = set()
+    for cell, pins in cells:
+        if cell in library.outputs and not library.inputs[cell]:
+            constants.update(bit for pin in library.outputs[cell] for bit in pins.get(pin, []))
+    outputs_of = {}
+    for index, (cell, pins) in enumerate(cells):
+        if cell in library.outputs:
+            outputs = library.outputs[cell]
+            unknown = set(pins) - outputs - library.inputs[cell]
+            if unknown:
+                raise ValueError(f"cell {cell} has no pin {', '.join(sorted(unknown))}")
+            if cell in library.state:
+                reset_bits = [bit for pin in library.resets[cell] for bit in pins.get(pin, [])]
+                if all(bit is None or bit in constants for bit in reset_bits):
+                    sources.add(index)
+        elif cell.startswith("fake"):
+            outputs = {pin for pin in pins if pin.endswith("_out")}
+            sources.add(index)
+        else:
+            raise ValueError(f"cell {cell} is in no library the check reads")
+        for pin, bits in pins.items():
+            for bit in bits:
+                if bit is None:
+                    continue
+                if pin in outputs:
+                    drivers[bit] = ("cell", index)
+                    outputs_of.setdefault(index, []).append(bit)
+                else:
+                    loads.setdefault(bit, []).append(("cell", index))
+
+    # unknown values spread forward from their sources through every cell
+    port_bits = {bit for name in ports for bit in split_bits(name, widths)}
+    stack = [bit for index in sources for bit in outputs_of.get(index, [])]
+    stack += [bit for bit in loads if bit not in drivers and bit not in port_bits]
+    tainted, tainted_cells = set(), set(sources)
+    while stack:
+        bit = stack.pop()
+        if bit in tainted:
+            continue
+        tainted.add(bit)
+        for kind, target in loads.get(bit, []):
+            if kind == "net":
+                stack.append(target)
+            elif target not in tainted_cells:
+                tainted_cells.add(target)
+                stack += outputs_of.get(target, [])
+    result = set()
+    for name, kind in ports.items():
+        if kind == "output":
+            result.update(bit for bit in split_bits(name, widths) if bit in tainted)
+    return result
 
 
 def read_ports(netlist):
@@ -43,25 +217,40 @@ def read_ports(netlist):
     return modules[0], ports
 
 
-def checked_bits(ports):
-    """Expressions checked after reset and whether they are control outputs."""
+def checks(ports, unreset):
+    """(label, expression, first cycle) of every check, and the output bits left out.
+    Control outputs are checked from the first cycle of reset, the other output bits
+    that reset alone sets from the first cycle after it. A leaf without control
+    outputs also has every output checked after a flush with known inputs."""
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    control = []
+    control, defined, left = [], [], 0
     for name, width in outputs:
+        bits = [f"{name}[{bit}]" if width > 1 else name for bit in range(width)]
+        covered = set()
         if EVENT.search(name):
-            control.append(f"{name}[{width - 1}]")
+            control.append((name, f"{name}[{width - 1}]", 1 - RESET_CYCLES))
+            covered.add(width - 1)
         elif CONTROL.search(name):
-            control.append(name)
-    if control:
-        return control, True
-    return [name for name, _ in outputs], False
+            control.append((name, name, 1 - RESET_CYCLES))
+            covered.update(range(width))
+        clean = [bit for bit in range(width) if bits[bit] not in unreset and bit not in covered]
+        left += sum(1 for bit in range(width) if bits[bit] in unreset and bit not in covered)
+        if not clean:
+            continue
+        if len(clean) == width:
+            defined.append((name, name, 1))
+        else:
+            mask = "".join("1" if bit in clean else "0" for bit in reversed(range(width)))
+            defined.append((name, f"({name} & {width}'b{mask})", 1))
+    flushed = []
+    if not control:
+        flushed = [(name, name, FLUSH_CYCLES) for name, _ in outputs]
+    return control, defined, flushed, left
 
 
-def testbench(module, ports, cycles):
+def testbench(module, ports, checked, cycles):
     """Inputs are unknown while reset is asserted and idle after it, so that a
-    control output passes only if reset alone makes it known."""
-    checked, is_control = checked_bits(ports)
-    first = 1 - RESET_CYCLES if is_control else FLUSH_CYCLES
+    checked output passes only if reset alone makes it known."""
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in ("clk_i", "rst_ni")]
     lines = ["`timescale 1ns/1ps", "module tb;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
@@ -82,35 +271,40 @@ def testbench(module, ports, cycles):
         "        rst_ni = 1'b1;",
     ]
     lines += [f"        {name} = {width}'d0;" for name, width in inputs]
-    lines += ["      end", f"      if (cycle >= {first}) begin"]
-    for expression in checked:
+    lines.append("      end")
+    for label, expression, first in checked:
         lines += [
-            f"        if (^{expression} === 1'bx) begin",
-            f'          if (fails < 20) $display("unknown %s in cycle %0d", "{expression}", cycle);',
-            "          fails = fails + 1;",
-            "        end",
+            f"      if (cycle >= {first} && ^{expression} === 1'bx) begin",
+            f'        if (fails < 20) $display("unknown %s in cycle %0d", "{label}", cycle);',
+            "        fails = fails + 1;",
+            "      end",
         ]
     lines += [
-        "      end",
         "    end",
-        f'    $display("checked %0d {"control" if is_control else "data"} outputs, %0d unknown samples",'
-        f" {len(checked)}, fails);",
+        f'    $display("checked %0d outputs, %0d unknown samples", {len(checked)}, fails);',
         "    $finish;",
         "  end",
         "endmodule",
     ]
-    return "\n".join(lines) + "\n", len(checked), is_control
+    return "\n".join(lines) + "\n"
 
 
-def check(netlist, cycles):
+def check(netlist, library, cycles):
     module, ports = read_ports(netlist)
     names = {name for _, name, _ in ports}
     if "clk_i" not in names:
         return module, False, "no clk_i port"
+    try:
+        unreset = unreset_outputs(netlist, library)
+    except ValueError as error:
+        return module, False, f"netlist not read: {error}"
+    control, defined, flushed, left = checks(ports, unreset)
+    checked = control + defined + flushed
+    if not checked:
+        return module, False, "no output to check"
     work = BUILD / module
     work.mkdir(parents=True, exist_ok=True)
-    text, count, is_control = testbench(module, ports, cycles)
-    (work / "tb.v").write_text(text)
+    (work / "tb.v").write_text(testbench(module, ports, checked, cycles))
     compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
                    str(netlist), str(MACROS), *map(str, cell_models())]
     built = subprocess.run(compile_cmd, capture_output=True, text=True)
@@ -119,12 +313,16 @@ def check(netlist, cycles):
         return module, False, "compile failed: " + " | ".join(errors[:5])
     run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
     (work / "run.log").write_text(run.stdout + run.stderr)
-    summary = re.search(r"checked (\d+) \w+ outputs, (\d+) unknown samples", run.stdout)
-    if run.returncode != 0 or not summary or int(summary.group(1)) != count:
+    summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples", run.stdout)
+    if run.returncode != 0 or not summary or int(summary.group(1)) != len(checked):
         return module, False, "simulation did not finish, see run.log"
     unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
-    kind = "control outputs" if is_control else "outputs after a flush with known inputs"
-    text = f"{count} {kind}, {summary.group(2)} unknown samples in {cycles} cycles after reset"
+    text = (f"{len(control)} control outputs, {len(defined)} other outputs with bits set by "
+            f"reset alone")
+    if flushed:
+        text += f", {len(flushed)} outputs after a flush with known inputs"
+    text += (f", {summary.group(2)} unknown samples in {cycles} cycles after reset; "
+             f"{left} output bits hold unreset state or RAM data in their fan-in")
     if unknown:
         text += "; first: " + ", ".join(unknown[:3])
     return module, int(summary.group(2)) == 0, text
@@ -135,13 +333,14 @@ def main():
     parser.add_argument("netlists", nargs="+", type=Path)
     parser.add_argument("--cycles", type=int, default=1100)
     args = parser.parse_args()
+    library = CellLibrary()
     failed = 0
     for netlist in args.netlists:
         if not netlist.is_file():
             print(f"{netlist}: missing")
             failed += 1
             continue
-        module, passed, text = check(netlist.resolve(), args.cycles)
+        module, passed, text = check(netlist.resolve(), library, args.cycles)
         print(f"{module}: {'pass' if passed else 'FAIL'}, {text}")
         failed += not passed
     sys.exit(1 if failed else 0)

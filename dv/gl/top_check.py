@@ -34,6 +34,68 @@ def cell_models(work):
     return models
 
 
+def config_params(unit):
+    """Parameters a leaf is laid out with, from the layout or synthesis lists of syn/config.mk."""
+    text = (ROOT / "syn" / "config.mk").read_text()
+    for prefix in ("LAYOUT_PARAMS_", "PARAMS_"):
+        match = re.search(rf"^{prefix}{unit}\s*=\s*(.*)$", text, re.M)
+        if match:
+            words = match.group(1).split()
+            return dict(zip(words[::2], words[1::2]))
+    return {}
+
+
+def wrap(module, netlist, source, work):
+    """A module of the leaf's name that holds the netlist where the instance's parameters are
+    those of the layout, and the RTL elsewhere (the netlist and the RTL are renamed)."""
+    text = source.read_text()
+    header = re.search(rf"^module\s+{module}\b.*?^\);", text, re.M | re.S)
+    if not header:
+        sys.exit(f"{source}: no header of {module}")
+    params = dict(re.findall(r"\bparameter\s+(?:[\w\s]*?\s)?(\w+)\s*=\s*([^,\n]+?)\s*,?\s*$",
+                             header.group(0), re.M))
+    if not params:
+        return [netlist], True
+    laid_out = config_params(module)
+    unknown = set(laid_out) - set(params)
+    if unknown:
+        sys.exit(f"{module}: syn/config.mk gives parameters it lacks: {', '.join(sorted(unknown))}")
+    match = " && ".join(f"({name} == ({laid_out.get(name, default)}))"
+                        for name, default in params.items())
+    ports = re.findall(r"^\s*(?:input|output)\b.*?(\w+)\s*;", netlist.read_text(), re.M)
+    overrides = ",\n".join(f"        .{name}({name})" for name in params)
+    connections = ",\n".join(f"        .{port}({port})" for port in ports)
+    lines = [
+        "`include \"lgs_assert.svh\"",
+        "",
+        header.group(0),
+        "",
+        f"  if ({match}) begin : g_netlist",
+        "    initial begin",
+        "      int file;",
+        f"      file = $fopen(\"{work / 'used.txt'}\", \"a\");",
+        f"      $fdisplay(file, \"{module} %m\");",
+        "      $fclose(file);",
+        "    end",
+        f"    {module}__netlist u_netlist (\n{connections}\n    );",
+        "  end else begin : g_rtl",
+        f"    {module}__rtl #(\n{overrides}\n    ) u_rtl (.*);",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    work.mkdir(parents=True, exist_ok=True)
+    shell = work / f"{module}.sv"
+    shell.write_text("\n".join(lines) + "\n")
+    renamed_netlist = work / f"{module}__netlist.v"
+    renamed_netlist.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__netlist",
+                                      netlist.read_text(), flags=re.M))
+    renamed_rtl = work / f"{module}__rtl.sv"
+    renamed_rtl.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__rtl", text,
+                                  flags=re.M))
+    return [shell, renamed_netlist, renamed_rtl], False
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("netlists", nargs="+", type=Path)
@@ -55,7 +117,17 @@ def main():
     sources = [source for source in rtl if source.stem not in replaced]
     build_name = f"gl_{args.build}"
     models = cell_models(sim.BUILD / build_name)
-    sources += [*replaced.values(), models, MACROS, TB_PUBLIC, TB]
+    rtl_of = {source.stem: source for source in rtl}
+    work = sim.BUILD / build_name / "netlists"
+    used = work / "used.txt"
+    used.unlink(missing_ok=True)
+    wrapped = []
+    for module, netlist in replaced.items():
+        files, whole = wrap(module, netlist, rtl_of[module], work)
+        sources += files
+        if not whole:
+            wrapped.append(module)
+    sources += [models, MACROS, TB_PUBLIC, TB]
     print(f"{args.test}.{args.testcase} on {args.build} with netlists of "
           f"{', '.join(sorted(replaced))}")
 
@@ -64,6 +136,14 @@ def main():
             test_dir=ROOT / "dv" / "tests", build_name=build_name,
             parameters=BUILDS[args.build], extra_sources=sources, testcase=args.testcase,
             plusargs=plusargs, private=True, hierarchical=True)
+
+    # a leaf laid out at other parameters than the build's is left as RTL, which must not pass
+    instances = used.read_text().splitlines() if used.exists() else []
+    for module in wrapped:
+        count = sum(1 for line in instances if line.split()[0] == module)
+        print(f"{module}: netlist in {count} instances, RTL in the others")
+        if count == 0:
+            sys.exit(f"{module}: no instance of the build has the parameters of its layout")
     print("pass")
 
 
