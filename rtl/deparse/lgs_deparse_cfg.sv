@@ -25,7 +25,7 @@ module lgs_deparse_cfg
   logic                                                        global_write;
   logic                                                        unused_fields;
 
-  assign unused_fields = ^{cfg_i.stage, commit_i.switch_epoch};
+  assign unused_fields = ^{cfg_i.stage, commit_i.switch_epoch, commit_i.parse_load};
 
   assign hdr_write = cfg_i.valid && (cfg_i.target == CfgDeparseHdrId)
                      && (cfg_i.index < CfgIndexW'(HdrIdEntries)) && (cfg_i.chunk == '0);
