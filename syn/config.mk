@@ -92,5 +92,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # 40% its die perimeter (218 um) holds only 2,212 pin positions. At 10% the
 # perimeter is about 430 um.
 UTILIZATION_lgs_action_slot = 10
+# Leaves whose pins need a longer perimeter than 40% leaves them, from the
+# perimeter that pin placement asks for, with some margin.
+UTILIZATION_lgs_deparse_ipv4 = 25
+UTILIZATION_lgs_deparse_csum = 28
+UTILIZATION_lgs_deparse_build = 6
+UTILIZATION_lgs_stage_out = 8
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 export PLACE_DENSITY = 0.60

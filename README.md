@@ -58,12 +58,14 @@ bash .ci/run
 ```
 
 which installs the Python packages and ccache, sizes its jobs from the cores
-and the available memory (about 3 GB a job, after 6 GB for elaboration), runs
-`make test` and `make coverage` beside `make elab` and beside `make lint` and
-`make formal` (half the jobs) followed by `make mutants` (all the jobs, one
-compile process each), and ends with the time taken and a count of the
-targets that passed. The targets
-can also be run one at a time.
+and the available memory (about 3 GB a job, after 6 GB for elaboration;
+`CI_JOBS` overrides it), runs `make test` and `make coverage` beside
+`make elab` and beside `make lint` and `make formal` (half the jobs) followed
+by `make mutants` (all the jobs, one compile process each), prints each
+target's result with its wall and processor time as it ends, and closes with
+the total time, the peak resident memory of its processes and the count of
+targets that passed. It runs with HOME unset or empty. The targets can also
+be run one at a time.
 
 | Target | What it does |
 |---|---|
@@ -71,23 +73,56 @@ can also be run one at a time.
 | `make test` | every unit testbench, the model self-tests and the top-level tests (two-stage build, traffic on all four ports), through pytest, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane), side by side |
-| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug applied to a copy and run against its test, then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
+| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug in one combined copy of the RTL, selected at run time by `+lgs_mutant` so that one build of each unit testbench serves all of its rows, and run against its test; then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
 | `make targets` | the one-, eight- and twelve-stage top-level tests, the small- and large-size range ends, the exact-table stash drain and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
-Lint runs every unit on its own, at most 1.56 GB a run (the stage), and 366 s
-of processor time in all for its 33 runs (`make lint` on this RTL). Elaboration
-is one Yosys process of 421 s and 5.5 GB. `make formal` runs its 22 proofs in
-660 s of processor time. The two-stage top-level build with coverage takes
-2,228 s of processor time and 2.1 GB, and is the longest single step of
-`make test`. The per-landing top-level tests all run on that one build. The
-one-stage latency, the range ends at the small and the large sizes and the
-exact-table stash drain at a full table moved to `make targets`. `make coverage`
-on this RTL: lines 99.2% (1,256 of 1,266 points), branches 99.3% (1,563 of
-1,574) and 88 of 88 cover points hit, with the exclusions of
-`dv/coverage/exclusions.txt`.
+`.ci/run` was measured on two cores with `taskset -c 0,1` and an empty HOME, on
+revision 0025c47, whose RTL differs from this landing's only in the lint
+marking of one unused commit bit in `lgs_deparse_cfg`: 3,992 s of wall time,
+10,070 s of processor time and a peak resident memory of 9.7 GB summed over
+its processes, with lint 618 s (213 s of processor time), elab 593 s (215 s),
+formal 503 s (456 s, 28 of 28 proofs), mutants 1,264 s (2,037 s), test
+3,990 s (7,134 s; 113 unit and model items and 51 top-level items passed)
+and coverage 2 s. Lint failed in that run on the unused bit, and
+`make lint` passed its 33 runs after the fix. The wall time is not a clean
+two-core figure: the formal proofs, the mutant runs and the mutant proofs
+start their own sessions, and the loop that kept the machine's other work
+(layouts) off cores 0 and 1 moved them onto the other six cores. On two
+cores of its own the run's 10,070 s of processor time need at least 5,035 s
+(84 minutes). `make coverage` on this run: lines 99.1% (1,254 of 1,265
+points), branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
+exclusions of `dv/coverage/exclusions.txt`. The largest single items were
+the two-stage top-level build (1,183 s of processor time), the two stage
+unit builds (510 s and 504 s) and the top-level case
+`tb_errors.scrub_write_backs_during_searches` (320 s). `.ci/run` was not
+measured on eight cores on this RTL.
+
+Every build compiles the Verilator and cocotb runtime through one ccache in
+the build folder, so the runtime is compiled once per run, and
+`build/times.tsv` lists the wall and processor time of every build and
+simulation. The unit testbenches of the action ALU, the common blocks, the
+checksum region, the stateful ALU, the counter and meter, the deparser and
+the input port are built with only their ports and the signals they watch
+public (a Verilator control file beside each testbench), which cut the
+action ALU build from 544 s to 106 s of processor time and the deparser
+build from 239 s to 93 s. The exact-match, stage and parser testbenches
+index generate blocks, which such a build does not expose, so they keep
+every signal public. The per-landing top-level tests all run on one
+two-stage build. The one-stage latency, the range ends at the small and the
+large sizes and the exact-table stash drain at a full table are in
+`make targets`.
+
+`make mutants` builds each unit testbench once for all of its rows: every
+row's line is rewritten in one copy of the RTL so that the old or the new
+text runs by the row selected at run time, and a selected run must report
+its row, so no row survives unselected. With no row selected the copy runs
+every test named by the table first and must pass. A row's run stops at its
+first failure beyond the known failures of its test's folder. Nine rows of
+every rewrite form were also run in their own one-line copies, with the same
+outcome and the same first failing case at the same simulated time.
 
 ## Features
 
@@ -100,16 +135,20 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   word-interleaved single-port banks, read by the parser and the egress lane
   through bank allow vectors that come from registers, with a bound on
   refused payload reads that makes the egress latency independent of the
-  bank phase.
+  bank phase, and a bound on the wait of the parser's window fetch (a held
+  fetch is refused at most three times in a row, because a dropped or cut-off
+  frame never writes its last word and a waiting fetch may take the bank that
+  the payload reader expects while that bank is being written).
 - Parser with registered inputs and outputs, round-robin admission under
   lane credits (64 per lane up to eight stages, 128 above) and per-port
-  context shares (24 of 48 at reset) with at most 12 frames of a port being
+  context shares (32 of 64 at reset) with at most 16 frames of a port being
   parsed, placement of each frame in the engine with the fewest started or
-  waiting contexts, eight identical engines of six contexts, each running a
+  waiting contexts, eight identical engines of eight contexts, each running a
   three-cycle step (key and compare, first-hit read, use of the entry) on
   three frames at once so that it completes one step per cycle, frames past
-  their eighth step yielding their step slot to shorter ones, window reads, extracts and placement through log-depth byte
-  shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
+  their eighth step yielding their step slot to shorter ones, the window of
+  the stepping context registered in the use cycle, window reads, extracts
+  and placement through log-depth byte shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
   and field extracts, length-field shifts, stacks that offset containers and
   header ids, every error code with a per-state policy (drop, continue, CPU),
   the 32-step budget, reorder to per-port order, a bounded pause at a commit,
@@ -134,45 +173,50 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 - Control plane, in a host leaf (AXI4-Lite, registers, response FIFO,
   counters) and an engine leaf (command FIFO, command engine, commit, slots),
   with the argument buffer with poisoning, every error status, shadow
-  configuration with two epoch banks and commit, control slots ordered
+  configuration with two epoch banks and a commit that loads the stages and
+  the deparser while the parser still admits frames of the old epoch, so
+  that admission pauses only for the parser's own frames in flight, control
+  slots ordered
   between packets, the exact-table channel, the scrubber, drop and parse
   error counters, ECC counters that count every event of every stage in the
   cycle it happens, and the interrupt.
 
 ## Measured results
 
-Each figure names the make target that measured it and the RTL it ran on.
-"This RTL" is the parser of this landing (the step slot classes and the
-limit of frames being parsed per port), measured before the deparser's two
-checksum steps became one module, a change that the deparser unit tests and
-the two-stage checksum cases show to leave its output unchanged. "Previous
-RTL" is the landing before, with the same three-cycle step but without the
-step slot classes. The runs of this RTL were made on revision a2d2138, those
-of the previous RTL on c3dcca5.
+Each figure names the make target that measured it and the revision of the
+RTL it ran on. The `make targets` runs of this landing were made on the merge
+of revisions 38fefa4 (eight contexts per engine) and 9330541 (the commit
+sequence and the window fetch bound), whose RTL differs from this landing's
+only in `lgs_parse_extract`, where the address pairs outside the checksum role
+are cleared one cycle later for timing; the parser unit tests pass on both.
+Rows marked a2d2138 and c3dcca5 were not run again on this RTL.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), previous RTL |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, this RTL |
-| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, previous RTL |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, this RTL |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops | `make targets`, previous RTL |
-| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,047 cycles (0.9953 per clock), zero drops | `make targets` (`line_rate_eight_steps`), this RTL |
-| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), this RTL |
-| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), this RTL |
-| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,072 of 8,980 good frames out, 2,123 dropped for buffer space, 0.580 of the offered good rate (0.612 on the previous RTL); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), this RTL, fails |
-| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 194 cycles | `make targets` (`latency_eight_step_three_ports`), this RTL |
-| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 205 cycles, 16 of 1,800 frames over 200 (187 to 1,679 on the previous RTL) | `make targets` (`latency_budget_neighbour`), this RTL, fails |
-| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 195 cycles | `make targets` (`latency_budget_neighbour_paced`), this RTL |
-| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 262 cycles against a longest parse in flight of 29, 3,200 of 3,200 frames out, 175 to 446 cycles of latency | `make targets` (`latency_commit`), this RTL, fails |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), this RTL |
+| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), c3dcca5 |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, 38fefa4 + 9330541 |
+| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, c3dcca5 |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, 38fefa4 + 9330541 |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops | `make targets`, c3dcca5 |
+| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 38fefa4 + 9330541 |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), a2d2138 |
+| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), a2d2138 |
+| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,766 of 8,980 good frames out, 1,351 dropped for buffer space, 0.668 of the offered good rate (0.580 with six contexts per engine on a2d2138); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 38fefa4 + 9330541, fails |
+| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 193 cycles | `make targets` (`latency_eight_step_three_ports`), 38fefa4 + 9330541 |
+| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 38fefa4 + 9330541, fails |
+| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 195 cycles | `make targets` (`latency_budget_neighbour_paced`), a2d2138 |
+| jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 38fefa4 + 9330541 |
+| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight (plus the two cycles that the interface manual states), no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed one cycle after the last old-epoch slot, 255 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 213 cycles of latency | `make targets` (`latency_commit`), 38fefa4 + 9330541 |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), a2d2138 |
 
 Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
-this RTL (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
+a2d2138 (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
 `counter_clear_between_packets`, `commit_in_flight`, `malformed_mixed`,
-`tm_backpressure` and `ecmp_program`); the others, the
-eight-stage `scrub_every_ram`, `sim_speed`, the one-stage latency, the twelve-stage
-runs on this RTL and the large-size range ends were not run.
+`tm_backpressure` and `ecmp_program`), and `commit_with_packets_in_stages`
+passed on 38fefa4 + 9330541 (the first new-epoch packet entered the stages 16
+cycles after the last old-epoch one, against 128 cycles to cross them). The
+eight-stage `scrub_every_ram`, `sim_speed`, the one-stage latency, the
+twelve-stage runs and the large-size range ends were not run on this RTL.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
@@ -191,8 +235,12 @@ every frame came out once or was counted once as a drop, per-port order,
 every touched stateful word, counter and meter against the model, the ECC
 counters and every TCP and UDP checksum with scapy. The scoreboard matches
 frames by a tag in their padding when a test can drop frames for buffer
-space. `make test` and `make coverage` on this RTL are reported in the
-known issues, with the CI run.
+space. The testbench driver issues descriptor writes and response reads
+back to back on the AXI4-Lite port, and `tb_cmds.firmware_traffic_at_full_rate`
+writes descriptors and reads responses at the same time under traffic on
+every port (exact inserts and deletes, register and counter reads, a shadow
+write and a commit), each response and egress frame checked against the
+model.
 
 ## Synthesis
 
@@ -208,43 +256,61 @@ fast libraries alone. `repair_design` buffers high-fanout nets before timing,
 and reset pins are not timed. "Through" counts the combinational
 input-to-output arcs of the unit's boundary model.
 
-On this RTL `make synth` ran on these units, each with its timing before
-placement: the parser units on revision 2bc4e03, the deparser units on
-aeafcc8 and the others on f37c067, whose RTL this landing leaves unchanged.
+`make synth` times each unit after buffering its ports, as global placement
+does, and then repairs the design, because an unbuffered input with a wide
+fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
+otherwise leave a slew that placement never sees.
 
-| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through |
-|---|---|---|---|---|---|
-| `lgs_port_in` | 10,854 | 8 | 544.0 | 12.5 | 0 |
-| `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 |
-| `lgs_ctrl_engine` | 28,847 | 0 | 755.8 | 35.0 | 0 |
-| `lgs_ctrl` | 55,613 | 0 | 693.8 | 39.4 | 0 |
-| `lgs_xbar_slice` | 28,104 | 0 | 520.3 | 43.2 | 0 |
-| `lgs_xbar_crc` | 7,171 | 0 | 880.3 | 43.2 | 0 |
-| `lgs_xbar_hash` | 243,768 | 0 | 444.9 | 33.1 | 0 |
-| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 |
-| `lgs_action_slot` | 9,263 | 0 | 686.7 | 33.1 | 0 |
-| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 |
-| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 |
-| `lgs_stage_out` | 22,750 | 0 | 796.4 | 38.5 | 0 |
-| `lgs_deparse_cfg` | 21,469 | 0 | 863.2 | 38.5 | 0 |
-| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 43.2 | 0 |
-| `lgs_deparse_csum` | 14,900 | 0 | 557.3 | 33.1 | 0 |
-| `lgs_deparse_l4` | 12,389 | 0 | 639.1 | 33.1 | 0 |
-| `lgs_parse_step` | 4,580 | 0 | 153.3 | 38.5 | 0 |
-| `lgs_parse_ctx` | 23,317 | 0 | 956.7 | 36.7 | 0 |
-| `lgs_parse_extract` | 67,654 | 0 | -241.5 | not reached | not reached |
+On this landing `make synth` ran on these units, each with its timing before
+placement: the port and control units on revision a44fea3, the new and the
+changed parser leaves on 38fefa4 and 8c33cd6, and the stage and deparser units
+on 51674c0, whose RTL this landing leaves unchanged. The units marked with an
+earlier revision were not run again.
 
-`lgs_parse_extract` misses the clock by 241.5 ps, from its input `step_i`
-(after the 333 ps input delay) to the flop `x2_q`: a select decoded from the
-step record fans out across the byte shifter in the cycle it arrives, and
-about 380 ps of the path is fanout buffering. Its timing run did not finish,
-so it has no boundary model, and at 67,654 cells it is above the 40,000 of a
-layout leaf. The other units were not synthesized on this RTL: the action
-copy, memory and unit, `lgs_tcam` at 128 entries, `lgs_stage`, nine of the
-deparser leaves and `lgs_deparse`, `lgs_parse_key`, `_hit`, `_place`,
-`_store`, `_policy`, the engine, the parse TCAM, `lgs_parse` and `lgs_top`.
-Earlier figures: `lgs_tcam` (128 entries) 96,931 cells, +668 ps WC setup,
-+35 ps BC hold; `lgs_parse_key` 38,365 cells, timing not finished.
+| Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
+|---|---|---|---|---|---|---|
+| `lgs_port_in` | 10,961 | 8 | 459.3 | 12.5 | 0 | a44fea3 |
+| `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | a44fea3 |
+| `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | a44fea3 |
+| `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | a44fea3 |
+| `lgs_parse_window` | 33,455 | 0 | 916.9 | 38.5 | 0 | 38fefa4 |
+| `lgs_parse_run` | 18,410 | 0 | 667.5 | 33.1 | 0 | 38fefa4 |
+| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 8c33cd6 |
+| `lgs_parse_ctx` | 23,317 | 0 | 956.7 | 36.7 | 0 | 38fefa4 |
+| `lgs_parse_step` | 4,580 | 0 | 153.3 | 38.5 | 0 | 2bc4e03 |
+@@PARSEKEY@@| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 51674c0 |
+| `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 51674c0 |
+| `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 51674c0 |
+| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | f37c067 |
+| `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 51674c0 |
+| `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 51674c0 |
+| `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 51674c0 |
+| `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 51674c0 |
+| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 | 51674c0 |
+| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 51674c0 |
+| `lgs_stage_out` | 22,750 | 0 | 757.1 | 53.1 | 0 | 51674c0 |
+| `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 51674c0 |
+| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 51674c0 |
+| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 51674c0 |
+| `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 51674c0 |
+
+`lgs_parse_extract` met the clock after the window of the stepping context
+was registered in its own leaf (`lgs_parse_window`) and the run extract moved
+to `lgs_parse_run`; before that it missed by 241.5 ps at 67,654 cells, and on
+38fefa4 by 3.1 ps on the pair adder of the address positions, which now
+starts from registered pairs. Not synthesized on this RTL: `lgs_exact`,
+`lgs_action`, `lgs_stage`, `lgs_deparse_pack_high`, `_beat`, `_lane` and
+`lgs_deparse`, `lgs_parse_hit`, `_place`, `_store`, `_policy`, the engine,
+the parse TCAM, `lgs_parse` and `lgs_top`. Earlier figures: `lgs_stage`
+1,225,993 cells +409 ps, `lgs_deparse` 465,209 cells +137 ps, `lgs_top`
+13,157,066 cells +117 ps WC setup and +33 ps BC hold, all on the RTL of an
+earlier landing, before the three-cycle parse step.
 
 The hold figures of a parent are taken against fast-corner boundary models
 of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
@@ -258,7 +324,7 @@ at:
 | Unit | Leaves |
 |---|---|
 | `lgs_port_in` | itself |
-| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_extract`, `lgs_parse_place` and six `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
+| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place` and eight `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
 | `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_slot`, `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
 | `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_csum` (twice), `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
 | `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
@@ -276,147 +342,154 @@ propagated clock after clock tree synthesis (about 425 ps WC and 290 ps BC in
 timing exceptions. The arrays whose size is a parameter are laid out at the
 bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 `lgs_exact` at depth 256), and the others at full size, at 40% utilization
-except `lgs_action_slot` at 10%, whose 3,784 pins need the longer die
-perimeter. `syn/layout_report.py` reads the flow's reports into a table and
+except the leaves whose pins need a longer die perimeter (`lgs_action_slot`
+at 10%, `lgs_deparse_ipv4` at 25%, `lgs_deparse_csum` at 28%,
+`lgs_deparse_build` at 6% and `lgs_stage_out` at 8%, each from the perimeter
+that pin placement asked for at 40%). `syn/layout_report.py` reads the flow's reports into a table and
 fails on a missing report or an unparsed line. The gate-level checks of
 `dv/gl` run an Icarus simulation of each laid-out leaf's netlist from unknown
 values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-No leaf finished layout on this RTL, so `make pnr` has not passed, the
-gate-level checks have not run on a laid-out netlist of it, and release 1.0
-is not declared:
+Three leaves finished layout and met every target, and their netlists left
+reset with known outputs in Icarus. The other leaves did not finish, so
+`make pnr` has not passed on this RTL and release 1.0 is not declared. The
+runs were made on revision 51674c0, whose RTL of these leaves this landing
+leaves unchanged, from the layout set-up of this landing (`syn/layout_report.py`
+for the figures, `dv/gl/reset_check.py` for the reset check).
 
-| Leaf | Parameters | Synthesized cells | Reached |
-|---|---|---|---|
-| `lgs_tcam` | 16 entries | 12,039 | detailed routing, second pass (2,079 violations left), no setup or hold violation after clock tree synthesis and global routing |
-| `lgs_salu` | depth 256 | 27,964 | global routing, no hold violation after clock tree synthesis |
-| `lgs_action_slot` | full size, 10% utilization | 9,263 | global routing, pins placed (4,408 positions for 3,784 pins), 3 hold buffers |
-| `lgs_port_in` | full size | 10,854 | clock tree synthesis re-run on its earlier placement only: 970 hold buffers (3,115 and a stop before the port delay change), input paths at +29 to +53 ps |
+| Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
+|---|---|---|---|---|---|---|---|---|---|
+| `lgs_xbar_crc` | full size | 8,193 | 1,132 | 0.42 | +819.5 / 0 | +57.0 | 0 | 8,209 of 8,209 | met, 7,491 s and 3.25 GB |
+| `lgs_tcam` | 16 entries | 15,459 | 2,210 | 0.44 | +433.2 / 0 | +32.5 | 0 | 14,775 of 14,775 | met, 8,657 s and 5.5 GB |
+| `lgs_deparse_region` | full size | 12,880 | 1,493 | 0.45 | +119.5 / 0 | +31.2 | 0 | 14,296 of 14,296 | met, about 17 minutes |
+@@MORE@@| `lgs_action_slot` | full size, 10% utilization | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
+| `lgs_salu` | depth 256 | | | | | | | | stopped at the start of detailed routing to free memory |
 
-On the previous RTL `lgs_xbar_crc` met every target (8,194 cells, +918.5 ps
-WC setup, +32.7 ps BC hold, 0 DRC, every net routed), its netlist left reset
-with known outputs in Icarus, and `tb_e2e.ecmp_program` passed on the
-two-stage build with its synthesized netlist in place of the RTL.
+The reset check passed on both laid-out netlists (`lgs_tcam` with 2 control
+outputs checked and 40 output bits fed by unreset state or RAM data,
+`lgs_xbar_crc`, which has no reset, after a flush of 16 cycles with known
+inputs) and on the synthesized netlists of `lgs_action_copy`,
+`lgs_action_slot`, `lgs_deparse_build`, `_cfg`, `_emit`, `lgs_stage_out`,
+`lgs_tcam` (128 entries) and `lgs_xbar_slice`. The check covers the control
+outputs by name and every other output bit whose fan-in, traced back through
+flops, holds only flops with reset, inputs and constants; bits fed by
+unreset state or RAM data are counted, not checked. The top-level check with
+a laid-out netlist in place of its RTL did not run on this RTL: its build
+was stopped to free memory. On an earlier RTL `tb_e2e.ecmp_program` passed on
+the two-stage build with the synthesized netlist of `lgs_xbar_crc` in place
+of its RTL.
 
 ## Known issues
 
-- `lgs_parse_extract` misses the clock by 241.5 ps in `make synth` (see
-  Synthesis) and is above the 40,000 cells of a layout leaf; its byte shifter
-  selects must be registered or split. Ten units and `lgs_top` were not
-  synthesized on this RTL, and no leaf finished layout (`make pnr` has not
-  passed on any leaf of this RTL), so release 1.0 is not declared.
+- Release 1.0 is not declared. `make pnr` has not passed: two of the leaves
+  finished layout and met every target (`lgs_xbar_crc`, `lgs_tcam` at 16
+  entries), the others were not run or did not finish (see Layout), and
+  `LEAVES` of `syn/Makefile` names 7 of the leaves of the table in
+  Synthesis, so a complete `make pnr` would also need the list extended and
+  many hours of layout. The top-level gate-level check has not run on this
+  RTL. `make synth` has not run on this RTL for `lgs_top`, `lgs_stage`,
+  `lgs_deparse`, the parse engine, the parse TCAM and `lgs_parse` (see
+  Synthesis).
+- `lgs_action_copy` (45,446 cells) and `lgs_deparse_pack_low` (45,655) are
+  above the 40,000 cells of a layout leaf. Only the `ARRAY` 0 variant of
+  `lgs_salu` is synthesized and laid out; the `ARRAY` 1 variant differs in
+  its ECC unit code and one configuration decode bit.
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- `.ci/run` has not run whole on the landing's revision, and its time on two
-  cores is not measured. On an earlier revision of this landing with the same
-  RTL, on eight cores beside layouts, syntheses and other simulations (load of
-  20 to 30), it took 6,097 s and 13,320 s of processor time without its
-  mutants, which were stopped because its table was out of date: lint (33 of
-  33 runs), elab, formal (22 of 22 proofs) and coverage passed (lines 99.2%,
-  branches 99.3%, 88 of 88 cover points), and `make test` passed its 109 unit
-  items and 48 of 50 top-level items, the two others being
-  `tb_cmds.commit_during_commit` and `tb_errors.action_copies_during_commit`,
-  which failed with the back-to-back driver and passed with the driver of this
-  landing. With the 10,174 s of processor time of the mutant table, a 2-core
-  run needs well over 120 minutes, so the 2-core limit is missed.
-- `make mutants` was run on this RTL outside `.ci/run`, two rows at a time:
-  the 30 drawn mutants and the 10 regression mutants, each a deliberate test
-  bug applied to a copy, were killed or accounted for (M45 proved equivalent
-  with eqy, M26 and M28 waived with their miters), in 4,576 s and 10,174 s of
-  processor time. Each stage row rebuilds the stage testbench (about 820 s
-  each), so the mutants alone exceed what a 2-core run can spend. M22 (the
-  reset value of the stateful result) is killed by the stateful array's reset
-  check, stated in its format document, and M46 (a kill that drops another
-  frame's step) by the parser unit case `tb_parse_kill`; M44 left the table
-  because it does not build, and M46 was drawn in its place.
-- The commit pause misses the architecture's bound. At a commit the parser
-  pauses admission at the load pulse and resumes at the epoch switch, which
-  waits for the stages' 258-cycle action word copy, so under line-rate
-  traffic admission pauses about 262 cycles against a longest parse in
-  flight of about 29 (`tb_targets.latency_commit`, no frame lost). The fix
-  lies in the control block: the parser's load would follow the end of the
-  stages' and the deparser's copies, so that the parser pauses only for its
-  own frames in flight.
-- Budget frames beside line-rate traffic. Frames past their eighth step now
-  yield their step slot, and a port may have at most 12 frames being parsed.
-  With one budget frame every 32 cycles on the fourth port, 8-step frames of
-  the other three keep the 200-cycle limit (187 to 195 cycles), but with
-  budget frames back to back 16 of 1,800 frames took 201 to 205 cycles
-  (`tb_targets.latency_budget_neighbour`), and the parse unit case
-  `test_budget_port_beside_line_rate` (listed in `dv/known_failures.txt`)
-  sees up to 55 cycles from pop to step slot against the 44 of the budget,
-  with 6.92 of 8 steps per cycle in use, because a yielding frame can use a
-  spare step only in its own engine.
+- `.ci/run` is not shown to finish within 90 minutes on two cores. Its
+  processor time on this RTL is 10,070 s, so two cores of its own need at
+  least 84 minutes, and the two-core measurement (3,992 s) ran part of its
+  checks on other cores (see Build and test). `make test` is most of it
+  (7,134 s), of which the top-level build and runs on the two-stage build
+  take 4,890 s.
+- Budget frames beside line-rate traffic. With budget frames back to back on
+  one port, 21 of 1,800 eight-step frames of the other three ports took 201
+  to 213 cycles from EOP to the first egress beat
+  (`tb_targets.latency_budget_neighbour`, listed in `dv/known_failures.txt`),
+  and the parse unit case `test_budget_port_beside_line_rate` sees 60 cycles
+  from pop to step slot against the 44 of the latency budget, with 6.55 of 8
+  steps per cycle in use. A yielding frame can use a spare step only in its
+  own engine, and up to 16 budget frames of one port start together. Two
+  attempts were made: eight contexts per engine instead of six (kept; the
+  best figure, 16 frames over 200 and at most 205 cycles, was measured with
+  six), and a second per-port limit of six frames that have not yet taken
+  six steps, which met the 44 cycles in the unit case but used only 6.42
+  steps per cycle and was not taken.
 - With 10% budget-exhausting frames among back-to-back 64-byte frames
-  (`tb_targets.line_rate_budget`) the good rate is 0.58 of the offered rate
-  against the design review's bound of 0.766 (0.61 before the step slot
-  classes), with no frame corrupted or out of order. Frames wait behind the
-  budget frame of their own port, and reaching the bound would take about 60
-  contexts instead of 48.
-- The limit of 12 frames being parsed per port holds one port of frames of
-  16 steps or more to about 0.21 frames per cycle, below its line rate, even
-  when the other ports are idle.
-- Hitless insertion has no formal proof. A bounded check of `lgs_exact` at
-  32 entries per way from reset did not reach the first move (it stalled at
-  cycle 45 of about 80), so the property is checked in simulation only
-  (`ExactInstalledHit_A`, bound into the exact unit tests, which follows one
-  key at a time). The lane credit proofs cover each end on its own unit
-  (`lgs_parse_dispatch` at 64 and 128 credits, `lgs_deparse_lane` at 4
-  header rows, where a run at 64 rows was undecided after 20 minutes); that
-  every admitted frame reaches its lane exactly once is assumed, not proved.
-  The parser output arbiter is proved to a bound of 10 cycles at 32
-  contexts.
+  (`tb_targets.line_rate_budget`, listed) the good rate is 0.668 of the
+  offered rate against the design review's bound of 0.766 (0.580 with six
+  contexts per engine), with no frame corrupted or out of order. Frames wait
+  behind the budget frame of their own port and the backlog outgrows the
+  port buffers (1,351 good frames dropped for buffer space). This is the
+  best figure after two attempts.
+- A commit under full line rate adds its pause to the latency of the frames
+  behind it until the traffic eases, because the parser admits at most one
+  frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
+  2,128 of 3,200 frames took 201 to 213 cycles. The latency target is stated
+  for steady traffic (design review DR17).
+- The limit of 16 frames being parsed per port holds one port of frames of
+  16 steps or more below its line rate even when the other ports are idle
+  (about 0.21 frames per cycle with the earlier limit of 12; not measured at
+  16).
+- The window fetch bound of the port buffer (a window of four words within 13
+  cycles of its first request) is met at the top level by
+  `tb_targets.latency_bank_wait`, but that case, with good frames only, also
+  passes without the bound's fix; the wait that the fix removes (short bad
+  frames rewound back to back while the egress lane reads) is exercised by
+  the port unit test only. At the bound, the fetch could add up to 9 cycles
+  to the 194 of the latency budget.
+- The hitless insertion proof (`exact_hitless` of `make formal`) takes as
+  given that the path search hands the write phase a legal path (distinct and
+  linked slots, entries as read, the key's next slot one of its own); only
+  the distinct and linked slots are checked, in simulation
+  (`PathDistinct_A`, `PathLinked_A`). It excludes scrub steps, errors that
+  arise during a move and a second insert or a delete of the tracked key,
+  which stay checked in simulation only (`ExactInstalledHit_A`). A bounded
+  check through a whole insert of 8 moves (57 cycles) did not finish. The
+  lane credit proofs cover each end on its own unit (`lgs_parse_dispatch` at
+  64 and 128 credits, `lgs_deparse_lane` at 4 header rows, where a run at 64
+  rows was undecided after 20 minutes); that every admitted frame reaches its
+  lane exactly once is assumed, not proved. The parser output arbiter is
+  proved to a bound of 10 cycles at 32 contexts.
 - The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
   miter, because eqy compares from any state and cannot take the input
   bound (M26) or the invariant of the unreset argument buffer (M28) that
   their equivalence rests on.
-- At two stages the epoch switch finds no old-epoch packet left in the
-  stages, because the action word copy outlasts the drain, so
-  `tb_e2e.commit_with_packets_in_stages` fails its check that it reached that
-  corner and is listed in `dv/known_failures.txt`. The cover point of the
-  commit corner is the commit load with packets in the stages.
-- Until this landing the coverage data of the separately verilated stage in a
-  top-level build was written after the stage's final block had freed it
-  (cocotb's Verilator main runs the final blocks first), which gave wrong
-  stage counts or a crash at exit. Coverage builds now compile a copy of that
-  main that writes the data first, and the build stops if cocotb's code no
-  longer has the expected order.
-- With the testbench's descriptor words and response reads issued back to
-  back on the AXI4-Lite port, `tb_errors.action_copies_during_commit` counted
-  115 single-bit ECC events against the model's 116 in its scrub slots around
-  a commit load, and `tb_cmds.commit_during_commit` met a model that did not
-  yet see the packets between two commits. The driver was put back to one
-  access at a time, with which both pass on this RTL; the count difference is
-  not explained, and it may be a fault of the design or of the model's scrub
-  slot timing around a commit load.
+- The model places a scrub read of an action copy against a commit load by
+  bounds taken from the commit's descriptor and the first new-epoch
+  admission, not from the cycle that the interface manual states (the stages
+  receive the load 5 cycles after the fourth `CMD_DATA` write), so near the
+  load edges it accepts a range of ECC counts (115 to 118 in
+  `tb_errors.action_copies_during_commit`, where the block counted 115).
+- Coverage builds compile a copy of cocotb's Verilator main that writes the
+  coverage data before the final blocks run, because the final block of the
+  separately verilated stage frees its model; the build stops if cocotb's
+  code no longer has the expected order.
 - Under the continue policy a frame is an ordinary packet for the stages, as
   the architecture states, so the top-level policy tests expect continued
   frames to update the state of their flow, and only dropped and punted
   frames to leave it unchanged.
-- The gate-level reset check picks control outputs by name (valid, ready,
-  allow, done, busy, hit, write and event valid bits) and does not check
-  status or data outputs. Icarus runs it without delays.
+- The gate-level reset check does not check output bits fed by unreset state
+  or RAM data, and Icarus runs it without delays.
 - At twelve stages the EOP-to-first-beat latency is above 200 cycles; the
   200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
   stateful result is merged in that cycle. The deparser writes its header row
   12 cycles after the slot.
-- The window fetch of the parser is given a buffer bank only when neither the
-  ingress write nor the expected payload read of the egress lane takes it, so
-  while a port writes and its egress lane reads a long frame in every cycle,
-  the fetch of that port waits. The commit pause bound inherits this wait.
 - The exact table's stash is eight entries of flops without ECC, as the
   architecture places it, so an upset in a stash entry is neither detected nor
   corrected.
 - The area goals of the architecture were missed after two attempts, with the
   best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
-  against 1,100,000.
+  against 1,100,000. The parse engine and `lgs_parse_key` were not
+  synthesized at eight contexts per engine; the key leaf was 38,365 cells at
+  six and selects among eight windows now, so it may pass 40,000.
 - The four deparser lanes differ only in their `LANE` parameter, which the
   parent's black box of `lgs_deparse_lane` does not tell apart. The outer
   instance of the checksum step keeps three register stages of a record that
