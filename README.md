@@ -189,14 +189,16 @@ of revisions 38fefa4 (eight contexts per engine) and 9330541 (the commit
 sequence and the window fetch bound), whose RTL differs from this landing's
 only in `lgs_parse_extract`, where the address pairs outside the checksum role
 are cleared one cycle later for timing; the parser unit tests pass on both.
+The eight-stage latency and the 64-byte line rate were also run on a44fea3,
+the RTL of this landing, with the same figures.
 Rows marked a2d2138 and c3dcca5 were not run again on this RTL.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
 | EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), c3dcca5 |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, 38fefa4 + 9330541 |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, a44fea3 (this landing's RTL) and 38fefa4 + 9330541 |
 | EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, c3dcca5 |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, 38fefa4 + 9330541 |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, a44fea3 and 38fefa4 + 9330541 |
 | the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops | `make targets`, c3dcca5 |
 | 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 38fefa4 + 9330541 |
 | 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), a2d2138 |
@@ -278,7 +280,7 @@ earlier revision were not run again.
 | `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 8c33cd6 |
 | `lgs_parse_ctx` | 23,317 | 0 | 956.7 | 36.7 | 0 | 38fefa4 |
 | `lgs_parse_step` | 4,580 | 0 | 153.3 | 38.5 | 0 | 2bc4e03 |
-@@PARSEKEY@@| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 51674c0 |
+| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 51674c0 |
 | `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 51674c0 |
 | `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 51674c0 |
 | `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | f37c067 |
@@ -352,7 +354,7 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Three leaves finished layout and met every target, and their netlists left
+Four leaves finished layout and met every target, and their netlists left
 reset with known outputs in Icarus. The other leaves did not finish, so
 `make pnr` has not passed on this RTL and release 1.0 is not declared. The
 runs were made on revision 51674c0, whose RTL of these leaves this landing
@@ -363,14 +365,19 @@ for the figures, `dv/gl/reset_check.py` for the reset check).
 |---|---|---|---|---|---|---|---|---|---|
 | `lgs_xbar_crc` | full size | 8,193 | 1,132 | 0.42 | +819.5 / 0 | +57.0 | 0 | 8,209 of 8,209 | met, 7,491 s and 3.25 GB |
 | `lgs_tcam` | 16 entries | 15,459 | 2,210 | 0.44 | +433.2 / 0 | +32.5 | 0 | 14,775 of 14,775 | met, 8,657 s and 5.5 GB |
-| `lgs_deparse_region` | full size | 12,880 | 1,493 | 0.45 | +119.5 / 0 | +31.2 | 0 | 14,296 of 14,296 | met, about 17 minutes |
-@@MORE@@| `lgs_action_slot` | full size, 10% utilization | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
-| `lgs_salu` | depth 256 | | | | | | | | stopped at the start of detailed routing to free memory |
+| `lgs_deparse_region` | full size | 12,880 | 1,493 | 0.45 | +119.5 / 0 | +31.2 | 0 | 14,296 of 14,296 | met, 1,039 s and 4.1 GB |
+| `lgs_deparse_ipv4` | full size, 25% utilization | 11,163 | 1,287 | 0.30 | +112.9 / 0 | +30.8 | 0 | 13,000 of 13,000 | met, 2,364 s and 4.9 GB |
+| `lgs_port_in` | full size, revision a44fea3 | 19,779 | 14,490 | 0.42 | +218.2 / 0 | -7.1 | 0 | 17,875 of 17,875 | missed by 7.1 ps of hold at BC, 5,123 s and 10.2 GB |
+| `lgs_deparse_gap` | full size | | | | | | | | still in detailed routing at the end of the run (3,608 violations after the first pass) |
+| `lgs_deparse_l4` | full size | | | | | | | | stopped in the second pass of detailed routing (5,574 violations after the first) to free memory |
+| `lgs_deparse_csum` | full size, 28% utilization | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
+| `lgs_action_slot` | full size, 10% utilization | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
+| `lgs_salu` | depth 256 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
-The reset check passed on both laid-out netlists (`lgs_tcam` with 2 control
-outputs checked and 40 output bits fed by unreset state or RAM data,
-`lgs_xbar_crc`, which has no reset, after a flush of 16 cycles with known
-inputs) and on the synthesized netlists of `lgs_action_copy`,
+The reset check passed on the four laid-out netlists (`lgs_tcam` with 2
+control outputs checked and 40 output bits fed by unreset state or RAM data,
+`lgs_deparse_region` and `lgs_deparse_ipv4`, and `lgs_xbar_crc`, which has no
+reset, after a flush of 16 cycles with known inputs) and on the synthesized netlists of `lgs_action_copy`,
 `lgs_action_slot`, `lgs_deparse_build`, `_cfg`, `_emit`, `lgs_stage_out`,
 `lgs_tcam` (128 entries) and `lgs_xbar_slice`. The check covers the control
 outputs by name and every other output bit whose fan-in, traced back through
@@ -383,9 +390,12 @@ of its RTL.
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: two of the leaves
+- Release 1.0 is not declared. `make pnr` has not passed: four of the leaves
   finished layout and met every target (`lgs_xbar_crc`, `lgs_tcam` at 16
-  entries), the others were not run or did not finish (see Layout), and
+  entries, `lgs_deparse_region`, `lgs_deparse_ipv4`), the others were not
+  run or did not finish (see Layout; `lgs_salu` at depth 256 needs more than
+  9.4 GB in detailed routing, and `lgs_port_in` of this RTL routed cleanly
+  but missed hold at BC by 7.1 ps), and
   `LEAVES` of `syn/Makefile` names 7 of the leaves of the table in
   Synthesis, so a complete `make pnr` would also need the list extended and
   many hours of layout. The top-level gate-level check has not run on this
