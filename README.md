@@ -355,10 +355,11 @@ cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
 Four leaves finished layout and met every target, and their netlists left
-reset with known outputs in Icarus. The other leaves did not finish, so
+reset with known outputs in Icarus. `lgs_port_in` was routed cleanly but
+missed hold at BC by 7.1 ps, and the other leaves did not finish, so
 `make pnr` has not passed on this RTL and release 1.0 is not declared. The
 runs were made on revision 51674c0, whose RTL of these leaves this landing
-leaves unchanged, from the layout set-up of this landing (`syn/layout_report.py`
+leaves unchanged (`lgs_port_in` on a44fea3), from the layout set-up of this landing (`syn/layout_report.py`
 for the figures, `dv/gl/reset_check.py` for the reset check).
 
 | Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
