@@ -29,6 +29,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv"))
+from sim import known_failures  # noqa: E402
 WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "mutants"
 COMBINED = WORK / "combined"
 TIMEOUT = int(os.environ.get("LGS_MUTANT_TIMEOUT", "1500"))
@@ -295,12 +297,9 @@ def environment(tree, cases, mutated=None, selected=None, limit=None):
 def known_per_module():
     """Number of test cases of each cocotb module listed in dv/known_failures.txt."""
     counts = {}
-    path = ROOT / "dv" / "known_failures.txt"
-    for line in path.read_text().splitlines() if path.exists() else []:
-        line = line.strip()
-        if line and not line.startswith("#"):
-            module = line.split()[0].split(".")[0]
-            counts[module] = counts.get(module, 0) + 1
+    for name in known_failures():
+        module = name.split(".")[0]
+        counts[module] = counts.get(module, 0) + 1
     return counts
 
 
