@@ -12,7 +12,7 @@ INCLUDES  = -Irtl/include
 # whole top at each shipped build
 LINT_JOBS ?=
 
-.PHONY: all lint test coverage targets elab mutants formal synth pnr clean
+.PHONY: all lint test test-units test-top coverage targets elab mutants formal synth pnr clean
 
 all: lint test elab
 
@@ -29,15 +29,22 @@ TOP_BUILDS = top_s2
 # With COVERAGE=1 the builds carry coverage and every run writes its data for
 # make coverage.
 COVERAGE ?= 1
+TEST_ENV = LGS_BUILD=$(BUILD) LGS_COVERAGE=$(COVERAGE)
 
 test:
 	@rm -rf $(BUILD)/coverage/data
-	@export LGS_BUILD=$(BUILD) LGS_COVERAGE=$(COVERAGE); \
-	( $(PYTHON) dv/tests/common.py $(TOP_BUILDS); \
-	   $(PYTEST) -n $(JOBS) -m "not long" dv/tests ) & top=$$!; \
-	$(PYTEST) -n $(JOBS) -m "not long" --ignore=dv/tests dv; units=$$?; \
+	@$(MAKE) --no-print-directory test-top & top=$$!; \
+	$(MAKE) --no-print-directory test-units; units=$$?; \
 	wait $$top; tops=$$?; \
 	[ $$units -eq 0 ] && [ $$tops -eq 0 ]
+
+# the two halves of make test, which add to the coverage data of the last make test
+test-units:
+	$(TEST_ENV) $(PYTEST) -n $(JOBS) -m "not long" --ignore=dv/tests dv
+
+test-top:
+	$(TEST_ENV) $(PYTHON) dv/tests/common.py $(TOP_BUILDS); \
+	$(TEST_ENV) $(PYTEST) -n $(JOBS) -m "not long" dv/tests
 
 # merges the data of the last make test and checks it against the targets
 coverage:
