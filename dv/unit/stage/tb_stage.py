@@ -303,11 +303,11 @@ def ram_word(dut, where):
     """Stored word of an ECC-protected RAM, through the simulation backdoor."""
     ram, *at = where
     if ram == "exact":
-        return dut.u_exact.g_way[at[0]].u_ram.mem_q[at[1]]
+        return dut.u_exact[f"g_way[{at[0]}]"].u_ram.mem_q[at[1]]
     if ram == "action":
-        return dut.u_action.u_mem.g_copy[at[0]].u_copy.u_ram.mem_q[at[1]]
+        return dut.u_action.u_mem[f"g_copy[{at[0]}]"].u_copy.u_ram.mem_q[at[1]]
     if ram == "salu":
-        return dut.g_salu[at[0]].u_salu.u_ram.mem_q[at[1]]
+        return dut[f"g_salu[{at[0]}]"].u_salu.u_ram.mem_q[at[1]]
     if ram == "cnt":
         return dut.u_cntmtr.u_cnt.u_ram.mem_q[at[0]]
     return dut.u_cntmtr.u_mtr.u_ram.mem_q[at[0]]
@@ -609,7 +609,7 @@ def code_bit(data_bit):
 
 
 def ram(dut, copy):
-    return dut.u_action.u_mem.g_copy[copy].u_copy.u_ram.mem_q
+    return dut.u_action.u_mem[f"g_copy[{copy}]"].u_copy.u_ram.mem_q
 
 
 def flip(mem, index, data_bits):
@@ -719,7 +719,7 @@ async def exact_error_gives_error_action(dut):
     await env.insert(key, 1, 0x11)
     key_bytes = key.to_bytes(16, "little")
     slot = ref.exact_pair(list(key_bytes), seed_a, seed_b)[0] & (EXACT_DEPTH - 1)
-    mem = dut.u_exact.g_way[0].u_ram.mem_q
+    mem = dut.u_exact["g_way[0]"].u_ram.mem_q
     assert ref.field(int(mem[slot].value), 168, 1) == 1, "key not in way 0"
     mem[slot].value = int(mem[slot].value) ^ (1 << 50) ^ (1 << 90)
     env.model.exact_dbe.add(key)

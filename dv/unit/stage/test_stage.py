@@ -27,9 +27,11 @@ def test_stage(build, monkeypatch):
     sim.run(
         toplevel="lgs_stage",
         filelists=["lgs_stage.f"],
+        extra_sources=[HERE / "lgs_stage.vlt"],
         test_module="tb_stage",
         test_dir=HERE,
         build_name=f"stage_{build}",
         parameters=parameters,
         testcase=cases,
+        private=True,
     )
