@@ -93,7 +93,7 @@ class ExactBench:
         # slot -> "sbe" | "dbe", and key -> slot or "stash", while errors are injected
         self.corrupt = {}
         self.placement = {}
-        self.mems = [dut[f"g_way[{w}]"].u_ram.mem_q for w in range(NUM_WAYS)]
+        self.mems = [dut.g_way[w].u_ram.mem_q for w in range(NUM_WAYS)]
 
     # clock, reset, main loop
 

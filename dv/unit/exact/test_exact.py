@@ -26,7 +26,6 @@ SOURCES = [
     RTL / "lgs_exact.sv",
     sim.ROOT / "dv" / "formal" / "lgs_exact_hitless_sva.sv",
     sim.ROOT / "dv" / "formal" / "lgs_exact_bind.sv",
-    HERE / "lgs_exact.vlt",
 ]
 
 
@@ -47,5 +46,4 @@ def test_exact(depth, monkeypatch):
         build_name=f"exact_{depth}",
         parameters={"DEPTH": depth},
         testcase=CASES[depth],
-        private=True,
     )
