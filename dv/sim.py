@@ -222,6 +222,10 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
                               extra_sources=extra_sources, private=private,
                               hierarchical=hierarchical)
     cases = "-".join(testcase) if isinstance(testcase, list) else testcase or "all"
+    # a long list of cases would pass the file name limit of the results and coverage files,
+    # and Verilator hangs when it cannot write its coverage file
+    if len(cases) > 80:
+        cases = f"{cases[:60]}-{hashlib.sha256(cases.encode()).hexdigest()[:12]}"
     # a mutant run of the combined copy selects its row at run time
     mutant = os.environ.get("LGS_MUTANT")
     if mutant:
