@@ -88,15 +88,37 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
   $(foreach c,$(UNIT_CHILDREN),$(MODEL_DIR)/$(c)_BC.lib)
 
-# Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells, so at
-# 40% its die perimeter (218 um) holds only 2,212 pin positions. At 10% the
-# perimeter is about 430 um.
-UTILIZATION_lgs_action_slot = 10
+# Pins go on M4 and M5, and on the leaves with the most pins also on M6 and
+# M7, which holds 1.75 times as many pins on the same perimeter. The router's
+# memory grows with the die area, so a large die is a poor way to gain pin
+# positions.
+PIN_LAYERS_H_lgs_action_slot = M4 M6
+PIN_LAYERS_V_lgs_action_slot = M5 M7
+export IO_PLACER_H = $(or $(PIN_LAYERS_H_$(UNIT)),M4)
+export IO_PLACER_V = $(or $(PIN_LAYERS_V_$(UNIT)),M5)
+
+# Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells,
+# and at 40% its die perimeter (218 um) holds 2,212 pin positions on M4 and M5.
+# With M6 and M7 as well, 30% gives 4,470 positions. At the 10% of M4 and M5
+# alone the router had passed 6.2 GB at 40% of its first pass.
+UTILIZATION_lgs_action_slot = 30
 # Leaves whose pins need a longer perimeter than 40% leaves them, from the
 # perimeter that pin placement asks for, with some margin.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_csum = 28
 UTILIZATION_lgs_deparse_build = 6
 UTILIZATION_lgs_stage_out = 8
+# The input port is mostly macro area. At 40% the router, which keeps every
+# worker of one checkerboard colour in memory until the colour ends, reached
+# 10.2 GB on the empty core, so the core is made smaller.
+UTILIZATION_lgs_port_in = 60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
+
+# Hold is repaired with a margin on the leaves where the routed parasitics
+# left less hold slack than the global-route estimate did (the clock pins of
+# the input port's macros).
+HOLD_MARGIN_lgs_port_in = 20
+ifeq ($(LAYOUT),1)
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
+endif
 export PLACE_DENSITY = 0.60
