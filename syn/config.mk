@@ -115,10 +115,17 @@ UTILIZATION_lgs_port_in = 60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 
 # Hold is repaired with a margin on the leaves where the routed parasitics
-# left less hold slack than the global-route estimate did (the clock pins of
-# the input port's macros).
-HOLD_MARGIN_lgs_port_in = 20
+# left less hold slack than the global-route estimate did. In the input port
+# every bit of the buffer RAM's write data needs hold buffers, because the
+# RAM's hold time is 50 ps and its clock pins are reached about 100 ps after
+# the flops' at BC, so the buffer cap of the repair is raised there.
+HOLD_MARGIN_lgs_port_in = 15
+HOLD_CAP_LEAVES = lgs_port_in
 ifeq ($(LAYOUT),1)
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
+ifneq ($(filter $(UNIT),$(HOLD_CAP_LEAVES)),)
+export PRE_CTS_TCL = $(REPO)/syn/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(REPO)/syn/hold_repair.tcl
+endif
 endif
 export PLACE_DENSITY = 0.60
