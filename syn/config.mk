@@ -110,7 +110,7 @@ UTILIZATION_lgs_deparse_build = 6
 UTILIZATION_lgs_stage_out = 8
 # The input port is mostly macro area. At 40% the router, which keeps every
 # worker of one checkerboard colour in memory until the colour ends, reached
-# 10.2 GB on the empty core, so the core is made smaller.
+# 10.2 GB on the empty core, and at 60% it peaked at 8.8 GB.
 UTILIZATION_lgs_port_in = 60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 
