@@ -1,6 +1,8 @@
 UNIT ?= lgs_top
 WORK ?= $(abspath ../build/syn)
 NUM_CORES ?= $(shell nproc)
+# the two model sessions of a unit may run side by side
+MODEL_JOBS ?= 1
 
 ifndef FLOW_HOME
 $(error FLOW_HOME must name the flow directory of OpenROAD-flow-scripts)
@@ -27,7 +29,7 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
 LEAVES ?= lgs_tcam lgs_salu lgs_xbar_slice lgs_port_in lgs_action_slot lgs_cntmtr lgs_xbar_crc
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
-.PHONY: all synth timing report pnr layout clean
+.PHONY: all synth timing sessions model_WC model_BC report pnr layout clean
 
 all:
 	@set -e; for unit in $(UNITS); do $(MAKE) --no-print-directory synth UNIT=$$unit; done
@@ -39,11 +41,20 @@ synth:
 	/usr/bin/time -f "%e %M" -o $(REPORTS)/synth_usage.txt $(ORFS) $(RESULTS)/1_2_yosys.v
 	$(MAKE) --no-print-directory timing
 
+# the repair and the reports, then the boundary model of each corner
 timing:
-	/usr/bin/time -f "%e %M" -o $(REPORTS)/timing_usage.txt \
-	  $(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_bc MODEL_CORNER=BC
+	/usr/bin/time -f "%e %M" -o $(REPORTS)/timing_usage.txt $(MAKE) --no-print-directory sessions
 	@cat $(REPORTS)/timing_summary.txt
+
+sessions:
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing
+	$(MAKE) --no-print-directory -j$(MODEL_JOBS) model_WC model_BC
+
+model_WC:
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_wc MODEL_CORNER=WC
+
+model_BC:
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_bc MODEL_CORNER=BC
 
 report:
 	@for unit in $(UNITS); do \

@@ -2,18 +2,22 @@ set design $::env(DESIGN_NAME)
 set models $::env(MODEL_DIR)
 set children $::env(UNIT_CHILDREN)
 set timed_netlist [file join $::env(RESULTS_DIR) 1_3_timed.v]
+set partial [file join $::env(REPORTS_DIR) timing_partial.txt]
 
-# A fast model written from a two-corner session keeps clock-to-output delays
-# near the slow ones, which hides hold failures in the parent. The fast model
-# therefore comes from a second session that reads the fast libraries alone
-# and the netlist as the first session repaired it.
-if { [info exists ::env(MODEL_CORNER)] && $::env(MODEL_CORNER) eq "BC" } {
+# The boundary models come from sessions of one corner each, on the netlist as
+# the first session repaired it. A fast model written from a two-corner session
+# keeps clock-to-output delays near the slow ones, which hides hold failures in
+# the parent. The model writer runs two searches per input bit, so the slow
+# model leaves the two-corner session as well, which halves its run time on a
+# unit with many inputs and gives the same timing tables.
+if { [info exists ::env(MODEL_CORNER)] } {
+  set corner $::env(MODEL_CORNER)
   read_lef $::env(TECH_LEF)
   read_lef $::env(SC_LEF)
   foreach lef $::env(ADDITIONAL_LEFS) {
     read_lef $lef
   }
-  foreach lib $::env(BC_LIB_FILES) {
+  foreach lib $::env(${corner}_LIB_FILES) {
     read_liberty $lib
   }
   read_verilog $timed_netlist
@@ -25,9 +29,43 @@ if { [info exists ::env(MODEL_CORNER)] && $::env(MODEL_CORNER) eq "BC" } {
   if { [llength $reset_ports] > 0 } {
     set_false_path -from $reset_ports
   }
-  write_timing_model -library_name ${design}_BC [file join $models ${design}_BC.lib]
+  write_timing_model -library_name ${design}_${corner} [file join $models ${design}_${corner}.lib]
+  if { $corner ne "WC" } {
+    exit
+  }
+
+  # combinational paths across the boundary, listed from the slow model
+  set through {}
+  set handle [open [file join $models ${design}_WC.lib]]
+  while { [gets $handle line] >= 0 } {
+    if { [regexp {^\s*(?:pin|bus)\s*\("?([^")]+)"?\)} $line -> pin] } {
+      set output $pin
+    } elseif { [regexp {related_pin\s*:\s*"([^"]+)"} $line -> related] } {
+      set input $related
+    } elseif { [string match "*timing_type : combinational*" $line] } {
+      lappend through "$input -> $output"
+    }
+  }
+  close $handle
+  set through [lsort -unique $through]
+  set handle [open [file join $::env(REPORTS_DIR) through.rpt] w]
+  puts $handle [join $through "\n"]
+  close $handle
+
+  # summary
+  set handle [open $partial]
+  lassign [split [read -nonewline $handle] "\n"] head tail
+  close $handle
+  set summary [format "%s through %d%s" $head [llength $through] $tail]
+  puts $summary
+  set handle [open [file join $::env(REPORTS_DIR) timing_summary.txt] w]
+  puts $handle $summary
+  close $handle
   exit
 }
+
+# models of an earlier run are not left for the parents
+file delete [file join $models ${design}_WC.lib] [file join $models ${design}_BC.lib]
 
 # libraries, the netlist and constraints
 read_lef $::env(TECH_LEF)
@@ -123,8 +161,7 @@ report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_cou
 report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 1 >> $report
 
-# slow boundary model for the parents, and the netlist for the fast one
-write_timing_model -scene WC -library_name ${design}_WC [file join $models ${design}_WC.lib]
+# the netlist for the boundary models
 write_verilog $timed_netlist
 
 # The parent needs a LEF view only to link. Its size and pin shapes are placeholders.
@@ -140,37 +177,20 @@ foreach port [get_ports *] {
 puts $handle "END $design\n\nEND LIBRARY"
 close $handle
 
-# combinational paths across the boundary, listed from the slow model
-set through {}
-set handle [open [file join $models ${design}_WC.lib]]
-while { [gets $handle line] >= 0 } {
-  if { [regexp {^\s*(?:pin|bus)\s*\("?([^")]+)"?\)} $line -> pin] } {
-    set output $pin
-  } elseif { [regexp {related_pin\s*:\s*"([^"]+)"} $line -> related] } {
-    set input $related
-  } elseif { [string match "*timing_type : combinational*" $line] } {
-    lappend through "$input -> $output"
-  }
-}
-close $handle
-set through [lsort -unique $through]
-set handle [open [file join $::env(REPORTS_DIR) through.rpt] w]
-puts $handle [join $through "\n"]
-close $handle
-
-# summary
+# summary, completed with the through count by the slow model's session
 set setup_wc [sta::worst_slack_scene [sta::find_scene WC] max]
 set hold_bc [sta::worst_slack_scene [sta::find_scene BC] min]
 set tns_wc [sta::total_negative_slack_scene_cmd [sta::find_scene WC] max]
 set parts [lmap child [lsort [array names count]] { format "%s x%d" $child $count($child) }]
-set summary [format "%s cells %d own %d macros %d" $design $total $own $total_macros]
-append summary [format " setup_wc %.1f ps tns_wc %.1f ps hold_bc %.1f ps" \
+set head [format "%s cells %d own %d macros %d" $design $total $own $total_macros]
+append head [format " setup_wc %.1f ps tns_wc %.1f ps hold_bc %.1f ps" \
   [expr {$setup_wc * 1e12}] [expr {$tns_wc * 1e12}] [expr {$hold_bc * 1e12}]]
-append summary [format " buffers %d through %d" $buffers [llength $through]]
+append head [format " buffers %d" $buffers]
+set tail ""
 if { [llength $parts] > 0 } {
-  append summary " blocks [join $parts {, }]"
+  set tail " blocks [join $parts {, }]"
 }
-puts $summary
-set handle [open [file join $::env(REPORTS_DIR) timing_summary.txt] w]
-puts $handle $summary
+file delete [file join $::env(REPORTS_DIR) timing_summary.txt]
+set handle [open $partial w]
+puts $handle "$head\n$tail"
 close $handle
