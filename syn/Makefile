@@ -36,9 +36,18 @@ all:
 	@$(MAKE) --no-print-directory report
 
 # the netlist alone: a parent's black boxes have no LEF view for the database
+# the run time of a netlist that was already up to date is not recorded
 synth:
 	@mkdir -p $(WORK)/models $(REPORTS)
-	/usr/bin/time -f "%e %M" -o $(REPORTS)/synth_usage.txt $(ORFS) $(RESULTS)/1_2_yosys.v
+	@stamp=$$(stat -c %Y $(RESULTS)/1_2_yosys.v 2>/dev/null); \
+	/usr/bin/time -f "%e %M" -o $(REPORTS)/synth_usage.new $(ORFS) $(RESULTS)/1_2_yosys.v; \
+	status=$$?; \
+	if [ "$$(stat -c %Y $(RESULTS)/1_2_yosys.v 2>/dev/null)" != "$$stamp" ]; then \
+	  mv $(REPORTS)/synth_usage.new $(REPORTS)/synth_usage.txt; \
+	else \
+	  rm -f $(REPORTS)/synth_usage.new; \
+	fi; \
+	exit $$status
 	$(MAKE) --no-print-directory timing
 
 # the repair and the reports, then the boundary model of each corner
