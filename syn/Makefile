@@ -29,15 +29,18 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
 LEAVES ?= lgs_tcam lgs_salu lgs_xbar_slice lgs_port_in lgs_action_slot lgs_cntmtr lgs_xbar_crc
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
-.PHONY: all synth timing sessions model_WC model_BC report pnr layout clean
+.PHONY: all synth netlist timing sessions model_WC model_BC report pnr layout clean
 
 all:
 	@set -e; for unit in $(UNITS); do $(MAKE) --no-print-directory synth UNIT=$$unit; done
 	@$(MAKE) --no-print-directory report
 
-# the netlist alone: a parent's black boxes have no LEF view for the database
-# the run time of a netlist that was already up to date is not recorded
-synth:
+synth: netlist
+	$(MAKE) --no-print-directory timing
+
+# The netlist alone, because a parent's black boxes have no LEF view for the
+# database. A netlist that was already up to date keeps its recorded run time.
+netlist:
 	@mkdir -p $(WORK)/models $(REPORTS)
 	@stamp=$$(stat -c %Y $(RESULTS)/1_2_yosys.v 2>/dev/null); \
 	/usr/bin/time -f "%e %M" -o $(REPORTS)/synth_usage.new $(ORFS) $(RESULTS)/1_2_yosys.v; \
@@ -48,7 +51,6 @@ synth:
 	  rm -f $(REPORTS)/synth_usage.new; \
 	fi; \
 	exit $$status
-	$(MAKE) --no-print-directory timing
 
 # the repair and the reports, then the boundary model of each corner
 timing:
