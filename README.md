@@ -59,9 +59,10 @@ bash .ci/run
 
 which installs the Python packages and ccache, sizes its jobs from the cores
 and the available memory (about 3 GB a job, after 6 GB for elaboration;
-`CI_JOBS` overrides it), runs `make test` and `make coverage` beside
-`make elab` and beside `make lint` and `make formal` (half the jobs) followed
-by `make mutants` (all the jobs, one compile process each), prints each
+`CI_JOBS` overrides it), starts `make test-top` first and runs beside it, at
+nice 10, `make test-units`, `make elab`, and `make lint` and `make formal`
+(half the jobs) followed by `make mutants` (all the jobs, one compile process
+each), then `make coverage` once both halves of the tests have ended, prints each
 target's result with its wall and processor time as it ends, and closes with
 the total time, the peak resident memory of its processes and the count of
 targets that passed. It runs with HOME unset or empty. The targets can also
@@ -70,7 +71,9 @@ be run one at a time.
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` on every unit of the `rtl/*.f` lists at each parameter set of the shipped builds that reaches it (the parse engine, the parse TCAM and the crossbar and hash, which no parameter reaches, once each, and stubbed in their unit's runs), `lgs_top` over port stubs of its units at 1, 8 and 12 stages, and slang on the whole top of each shipped build |
-| `make test` | every unit testbench, the model self-tests and the top-level tests (two-stage build, traffic on all four ports), through pytest, with coverage collected |
+| `make test` | `make test-units` and `make test-top` side by side |
+| `make test-units` | every unit testbench and the model self-tests, through pytest, with coverage collected |
+| `make test-top` | the top-level tests on the two-stage build with traffic on all four ports, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
@@ -79,26 +82,33 @@ be run one at a time.
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
-`.ci/run` was measured on two cores with `taskset -c 0,1` and an empty HOME, on
-revision 0025c47, whose RTL differs from this landing's only in the lint
-marking of one unused commit bit in `lgs_deparse_cfg`: 3,992 s of wall time,
-10,070 s of processor time and a peak resident memory of 9.7 GB summed over
-its processes, with lint 618 s (213 s of processor time), elab 593 s (215 s),
-formal 503 s (456 s, 28 of 28 proofs), mutants 1,264 s (2,037 s), test
-3,990 s (7,134 s; 113 unit and model items and 51 top-level items passed)
-and coverage 2 s. Lint failed in that run on the unused bit, and
-`make lint` passed its 33 runs after the fix. The wall time is not a clean
-two-core figure: the formal proofs, the mutant runs and the mutant proofs
-start their own sessions, and the loop that kept the machine's other work
-(layouts) off cores 0 and 1 moved them onto the other six cores. On two
-cores of its own the run's 10,070 s of processor time need at least 5,035 s
-(84 minutes). `make coverage` on this run: lines 99.1% (1,254 of 1,265
-points), branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
-exclusions of `dv/coverage/exclusions.txt`. The largest single items were
-the two-stage top-level build (1,183 s of processor time), the two stage
-unit builds (510 s and 504 s) and the top-level case
-`tb_errors.scrub_write_backs_during_searches` (320 s). `.ci/run` was not
+`.ci/run` was measured on two cores (`taskset -c 0,1`, every other process of
+the machine kept on its other six cores by process tree) with an empty HOME,
+on revision e1a58d4, which differs from this landing only in the README, the
+synthesis and layout scripts of `syn/`, the reason text of one known failure
+and a comment in `.ci/run`: it passed its 7 targets in 5,905 s (98 minutes) of wall time, with
+11,665 s of processor time and a peak resident memory of 8.6 GB summed over
+its processes. By target (wall, processor): test-top 5,423 s and 6,636 s (51
+items passed, the build 1,302 s of processor time), test-units 5,901 s and
+2,179 s (113 items passed), mutants 1,267 s and 1,716 s, formal 579 s and
+563 s (28 proofs), lint 2,973 s and 287 s, elab 2,595 s and 280 s, coverage
+4 s. The two cores were busy for the whole run (processor time is 99% of
+twice the wall time), so the wall time follows the processor time. That is
+above the 90 minutes the run must keep to on two cores. The machine's other
+six cores ran layouts and syntheses at the same time, and processor times
+grew with the load: the top-level part took 6,636 s here against 4,890 s in
+the previous measurement. `make coverage` on this run: lines 98.7% (1,248 of
+1,264 points), branches 99.4% (1,572 of 1,582) and 88 of 88 cover points,
+with the exclusions of `dv/coverage/exclusions.txt`. `.ci/run` was not
 measured on eight cores on this RTL.
+
+A top-level case spends most of its processor time in the Verilator model
+(in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
+clearing its wide temporaries against 4% in Python). One combinational
+function of the model, most of it the logic of the eight parse engines, takes
+a third of that, evaluated every cycle whether the ports are busy or idle.
+Every case also spends 4,174 cycles in the table sweep after reset, set by
+the stateful arrays of depth 4,096.
 
 Every build compiles the Verilator and cocotb runtime through one ccache in
 the build folder, so the runtime is compiled once per run, and
@@ -108,9 +118,13 @@ checksum region, the stateful ALU, the counter and meter, the deparser and
 the input port are built with only their ports and the signals they watch
 public (a Verilator control file beside each testbench), which cut the
 action ALU build from 544 s to 106 s of processor time and the deparser
-build from 239 s to 93 s. The exact-match, stage and parser testbenches
-index generate blocks, which such a build does not expose, so they keep
-every signal public. The per-landing top-level tests all run on one
+build from 239 s to 93 s. The stage testbench is built the same way and
+reaches generate blocks by their scope names (`g_way[0]`): with coverage its
+small build took 306 s of processor time against 696 s and its run 14 s
+against 382 s, measured side by side on one loaded machine. The exact-match
+testbench keeps every signal public because its private build was no faster,
+and the parser testbench because its private build made 165 MB of C++
+against 55 MB. The per-landing top-level tests all run on one
 two-stage build. The one-stage latency, the range ends at the small and the
 large sizes and the exact-table stash drain at a full table are in
 `make targets`.
@@ -190,26 +204,29 @@ sequence and the window fetch bound), whose RTL differs from this landing's
 only in `lgs_parse_extract`, where the address pairs outside the checksum role
 are cleared one cycle later for timing; the parser unit tests pass on both.
 The eight-stage latency and the 64-byte line rate were also run on a44fea3,
-the RTL of this landing, with the same figures.
-Rows marked a2d2138 and c3dcca5 were not run again on this RTL.
+the RTL of this landing, with the same figures. The rows marked 7650433 were
+run on this landing's RTL; the budget cases gave the same figures there as on
+38fefa4 + 9330541. The row marked c3dcca5 was not run again on this RTL.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
 | EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), c3dcca5 |
 | EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, a44fea3 (this landing's RTL) and 38fefa4 + 9330541 |
-| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, c3dcca5 |
+| EOP accepted to first egress beat, 1 stage | reported | 60 to 63 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s1]`), 7650433 |
+| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, 7650433 |
 | 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, a44fea3 and 38fefa4 + 9330541 |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops | `make targets`, c3dcca5 |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops | `make targets`, 7650433 |
 | 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 38fefa4 + 9330541 |
-| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), a2d2138 |
-| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), a2d2138 |
-| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,766 of 8,980 good frames out, 1,351 dropped for buffer space, 0.668 of the offered good rate (0.580 with six contexts per engine on a2d2138); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 38fefa4 + 9330541, fails |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,050 cycles (0.995 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s12]`), 7650433 |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), 7650433 |
+| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 7650433 |
+| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,766 of 8,980 good frames out, 1,351 frames (1,214 of them good) dropped for buffer space, 0.668 of the offered good rate (0.580 with six contexts per engine on a2d2138); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 7650433, fails |
 | 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 193 cycles | `make targets` (`latency_eight_step_three_ports`), 38fefa4 + 9330541 |
-| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 38fefa4 + 9330541, fails |
-| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 195 cycles | `make targets` (`latency_budget_neighbour_paced`), a2d2138 |
+| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 7650433, fails |
+| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 196 cycles | `make targets` (`latency_budget_neighbour_paced`), 7650433 |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 38fefa4 + 9330541 |
 | frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight (plus the two cycles that the interface manual states), no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed one cycle after the last old-epoch slot, 255 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 213 cycles of latency | `make targets` (`latency_commit`), 38fefa4 + 9330541 |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.3, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), a2d2138 |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
 
 Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
 a2d2138 (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
@@ -217,8 +234,11 @@ a2d2138 (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
 `tm_backpressure` and `ecmp_program`), and `commit_with_packets_in_stages`
 passed on 38fefa4 + 9330541 (the first new-epoch packet entered the stages 16
 cycles after the last old-epoch one, against 128 cycles to cross them). The
-eight-stage `scrub_every_ram`, `sim_speed`, the one-stage latency, the
-twelve-stage runs and the large-size range ends were not run on this RTL.
+range ends at the small sizes (`range_ends[top_small]`: 400 packets, exact
+hits, a hit on the last TCAM entry, a register at the last index, `BAD_INDEX`
+and `BAD_STAGE` answered) passed on 7650433. The eight-stage
+`scrub_every_ram` and `sim_speed`, the large-size range ends and the
+exact-table stash drain were not run on this RTL.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
@@ -263,11 +283,11 @@ does, and then repairs the design, because an unbuffered input with a wide
 fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
 otherwise leave a slew that placement never sees.
 
-On this landing `make synth` ran on these units, each with its timing before
-placement: the port and control units on revision a44fea3, the new and the
-changed parser leaves on 38fefa4 and 8c33cd6, and the stage and deparser units
-on 51674c0, whose RTL this landing leaves unchanged. The units marked with an
-earlier revision were not run again.
+`make synth` ran on this landing's RTL (7650433) for the units marked with
+it. The port and control units ran on a44fea3, whose RTL is this landing's.
+The other stage and deparser units ran on 51674c0, before the commit record
+gained its `parse_load` bit, and were not run again; of the units run again
+that do not take the commit record, each gave its earlier figures exactly.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
 |---|---|---|---|---|---|---|
@@ -275,23 +295,29 @@ earlier revision were not run again.
 | `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | a44fea3 |
 | `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | a44fea3 |
 | `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | a44fea3 |
-| `lgs_parse_window` | 33,455 | 0 | 916.9 | 38.5 | 0 | 38fefa4 |
-| `lgs_parse_run` | 18,410 | 0 | 667.5 | 33.1 | 0 | 38fefa4 |
-| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 8c33cd6 |
-| `lgs_parse_ctx` | 23,317 | 0 | 956.7 | 36.7 | 0 | 38fefa4 |
-| `lgs_parse_step` | 4,580 | 0 | 153.3 | 38.5 | 0 | 2bc4e03 |
+| `lgs_parse_ctx` | 23,317 | 0 | 935.8 | 34.9 | 0 | 7650433 |
+| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | 7650433 |
+| `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | 7650433 |
+| `lgs_parse_step` | 5,407 | 0 | 166.8 | 50.2 | 0 | 7650433 |
+| `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | 7650433 |
+| `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | 7650433 |
+| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 7650433 |
+| `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 7650433 |
+| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 7650433 |
+| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 7650433 |
+| `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 7650433 |
 | `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 51674c0 |
 | `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 51674c0 |
 | `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 51674c0 |
-| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | f37c067 |
-| `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 51674c0 |
+| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | 7650433 |
+| `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 7650433 |
 | `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 51674c0 |
-| `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 51674c0 |
-| `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 51674c0 |
-| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 | 51674c0 |
+| `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 7650433 |
+| `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 7650433 |
+| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 | 7650433 |
 | `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 51674c0 |
 | `lgs_stage_out` | 22,750 | 0 | 757.1 | 53.1 | 0 | 51674c0 |
-| `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 51674c0 |
+| `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 7650433 |
 | `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 51674c0 |
 | `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 51674c0 |
 | `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 51674c0 |
@@ -301,18 +327,23 @@ earlier revision were not run again.
 | `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 51674c0 |
 | `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 51674c0 |
 | `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 51674c0 |
+| `lgs_deparse_pack_high` | 21,852 | 0 | 801.6 | 53.1 | 0 | 7650433 |
 
 `lgs_parse_extract` met the clock after the window of the stepping context
 was registered in its own leaf (`lgs_parse_window`) and the run extract moved
-to `lgs_parse_run`; before that it missed by 241.5 ps at 67,654 cells, and on
-38fefa4 by 3.1 ps on the pair adder of the address positions, which now
-starts from registered pairs. Not synthesized on this RTL: `lgs_exact`,
-`lgs_action`, `lgs_stage`, `lgs_deparse_pack_high`, `_beat`, `_lane` and
-`lgs_deparse`, `lgs_parse_hit`, `_place`, `_store`, `_policy`, the engine,
-the parse TCAM, `lgs_parse` and `lgs_top`. Earlier figures: `lgs_stage`
-1,225,993 cells +409 ps, `lgs_deparse` 465,209 cells +137 ps, `lgs_top`
-13,157,066 cells +117 ps WC setup and +33 ps BC hold, all on the RTL of an
-earlier landing, before the three-cycle parse step.
+to `lgs_parse_run`. `lgs_parse_ctx`, `_window` and `_run` differ from their
+figures on 38fefa4, for a reason not established. The timing of a leaf with
+tens of thousands of input bits is slow: `lgs_parse_key` (27,053 input bits)
+took 2,457 s in repair and 7,017 s in all, `lgs_parse_hit` 1,734 s, because
+the repair times the input ports again on every pass and the model writer
+searches the cone of every input bit. Each boundary model is written in a
+session of its own corner from the repaired netlist, and `MODEL_JOBS=2` runs
+the two side by side. Not synthesized on this RTL: the parse engine (its
+timing was in repair at the end of the run), `lgs_parse`, `lgs_action`,
+`lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`.
+Earlier figures: `lgs_stage` 1,225,993 cells +409 ps, `lgs_deparse` 465,209
+cells +137 ps, `lgs_top` 13,157,066 cells +117 ps WC setup and +33 ps BC hold,
+all on the RTL of an earlier landing, before the three-cycle parse step.
 
 The hold figures of a parent are taken against fast-corner boundary models
 of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
@@ -344,23 +375,35 @@ propagated clock after clock tree synthesis (about 425 ps WC and 290 ps BC in
 timing exceptions. The arrays whose size is a parameter are laid out at the
 bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 `lgs_exact` at depth 256), and the others at full size, at 40% utilization
-except the leaves whose pins need a longer die perimeter (`lgs_action_slot`
-at 10%, `lgs_deparse_ipv4` at 25%, `lgs_deparse_csum` at 28%,
-`lgs_deparse_build` at 6% and `lgs_stage_out` at 8%, each from the perimeter
-that pin placement asked for at 40%). `syn/layout_report.py` reads the flow's reports into a table and
+except the leaves whose pins need a longer die perimeter (`lgs_deparse_ipv4`
+at 25%, `lgs_deparse_csum` at 28%, `lgs_deparse_build` at 6% and
+`lgs_stage_out` at 8%, each from the perimeter that pin placement asked for
+at 40%), `lgs_action_slot` (30%, with pins on M4 to M7, not yet run) and
+`lgs_port_in` (60%). The detailed router keeps every worker of one
+checkerboard colour in memory until the colour ends, so its memory grows with
+the die area: `lgs_port_in`, mostly RAM macros, held 10.2 GB at 40% and
+8.85 GB at 60%. The hold repair of `lgs_port_in` takes a 15 ps margin and may
+insert buffers up to 40% of the instances (`syn/hold_repair.tcl`), because
+the clock pins of its RAMs are reached about 100 ps after its flops at BC
+against a RAM hold time of 50 ps, and with no margin the routed result
+missed hold by 7.1 ps. `syn/layout_report.py` reads the flow's reports into a table and
 fails on a missing report or an unparsed line. The gate-level checks of
 `dv/gl` run an Icarus simulation of each laid-out leaf's netlist from unknown
 values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Four leaves finished layout and met every target, and their netlists left
-reset with known outputs in Icarus. `lgs_port_in` was routed cleanly but
-missed hold at BC by 7.1 ps, and the other leaves did not finish, so
-`make pnr` has not passed on this RTL and release 1.0 is not declared. The
-runs were made on revision 51674c0, whose RTL of these leaves this landing
-leaves unchanged (`lgs_port_in` on a44fea3), from the layout set-up of this landing (`syn/layout_report.py`
-for the figures, `dv/gl/reset_check.py` for the reset check).
+Seven leaves finished layout and met every target, and their netlists left
+reset with known outputs in Icarus. The others were not run or did not
+finish, so `make pnr` has not passed on this RTL and release 1.0 is not
+declared. `lgs_port_in`, `lgs_deparse_l4` and `lgs_deparse_gap` were laid
+out on this landing's RTL (7650433); the other four on revision 51674c0,
+whose RTL of these leaves this landing leaves unchanged (they do not take
+the commit record, whose new bit is the only change to the files they
+compile). Figures from `syn/layout_report.py`, reset check from
+`dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
+`lgs_deparse_gap` converged in five and four passes, from 5,574 and 3,608
+violations after the first, and of `lgs_port_in` in five from 4,461.
 
 | Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
 |---|---|---|---|---|---|---|---|---|---|
@@ -368,55 +411,74 @@ for the figures, `dv/gl/reset_check.py` for the reset check).
 | `lgs_tcam` | 16 entries | 15,459 | 2,210 | 0.44 | +433.2 / 0 | +32.5 | 0 | 14,775 of 14,775 | met, 8,657 s and 5.5 GB |
 | `lgs_deparse_region` | full size | 12,880 | 1,493 | 0.45 | +119.5 / 0 | +31.2 | 0 | 14,296 of 14,296 | met, 1,039 s and 4.1 GB |
 | `lgs_deparse_ipv4` | full size, 25% utilization | 11,163 | 1,287 | 0.30 | +112.9 / 0 | +30.8 | 0 | 13,000 of 13,000 | met, 2,364 s and 4.9 GB |
-| `lgs_port_in` | full size, revision a44fea3 | 19,779 | 14,490 | 0.42 | +218.2 / 0 | -7.1 | 0 | 17,875 of 17,875 | missed by 7.1 ps of hold at BC, 5,123 s and 10.2 GB |
-| `lgs_deparse_gap` | full size | | | | | | | | still in detailed routing at the end of the run (3,608 violations after the first pass) |
-| `lgs_deparse_l4` | full size | | | | | | | | stopped in the second pass of detailed routing (5,574 violations after the first) to free memory |
-| `lgs_deparse_csum` | full size, 28% utilization | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
-| `lgs_action_slot` | full size, 10% utilization | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
-| `lgs_salu` | depth 256 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
+| `lgs_port_in` | full size, 60% utilization | 19,403 | 14,490 | 0.63 | +151.0 / 0 | +16.7 | 0 | 19,139 of 19,139 | met, 10,011 s and 8.85 GB |
+| `lgs_deparse_l4` | full size | 14,271 | 1,515 | 0.44 | +344.9 / 0 | +30.8 | 0 | 15,678 of 15,678 | met, 6,867 s and 4.7 GB |
+| `lgs_deparse_gap` | full size | 20,633 | 3,914 | 0.44 | +630.9 / 0 | +18.4 | 0 | 19,378 of 19,378 | met, 4,147 s and 7.8 GB |
+| `lgs_deparse_csum` | full size, 28% utilization, 51674c0 | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
+| `lgs_action_slot` | full size, 10% utilization, 51674c0 | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
+| `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
-The reset check passed on the four laid-out netlists (`lgs_tcam` with 2
+The other leaves of the table in Synthesis were not laid out on this RTL.
+The deparser leaves `_build` (6%), `_pack_low` (8,712 pins) and `_csum`
+(28%) need more pin layers rather than a larger die to stay within the
+machine's memory, and `lgs_deparse_lane` holds its own RAMs around the black
+box of `lgs_deparse_beat`, whose boundary model the layout target does not
+make.
+
+The reset check passed on the seven laid-out netlists (`lgs_tcam` with 2
 control outputs checked and 40 output bits fed by unreset state or RAM data,
+`lgs_port_in` with 7 control outputs checked and 1,050 bits counted,
+`lgs_deparse_gap` with `valid_o` known from the first cycle of reset,
+`lgs_deparse_l4`, whose valid fields of `region_o` and `part_o` are set by
+reset alone and were checked from the first cycle after it,
 `lgs_deparse_region` and `lgs_deparse_ipv4`, and `lgs_xbar_crc`, which has no
 reset, after a flush of 16 cycles with known inputs) and on the synthesized netlists of `lgs_action_copy`,
 `lgs_action_slot`, `lgs_deparse_build`, `_cfg`, `_emit`, `lgs_stage_out`,
 `lgs_tcam` (128 entries) and `lgs_xbar_slice`. The check covers the control
 outputs by name and every other output bit whose fan-in, traced back through
 flops, holds only flops with reset, inputs and constants; bits fed by
-unreset state or RAM data are counted, not checked. The top-level check with
-a laid-out netlist in place of its RTL did not run on this RTL: its build
-was stopped to free memory. On an earlier RTL `tb_e2e.ecmp_program` passed on
-the two-stage build with the synthesized netlist of `lgs_xbar_crc` in place
-of its RTL.
+unreset state or RAM data are counted, not checked. The top-level check
+(`dv/gl/top_check.py`) passed on this RTL: `tb_e2e.ecmp_program` (300
+packets) on the two-stage build with the laid-out netlist of `lgs_xbar_crc`
+in place of its RTL.
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: four of the leaves
-  finished layout and met every target (`lgs_xbar_crc`, `lgs_tcam` at 16
-  entries, `lgs_deparse_region`, `lgs_deparse_ipv4`), the others were not
-  run or did not finish (see Layout; `lgs_salu` at depth 256 needs more than
-  9.4 GB in detailed routing, and `lgs_port_in` of this RTL routed cleanly
-  but missed hold at BC by 7.1 ps), and
-  `LEAVES` of `syn/Makefile` names 7 of the leaves of the table in
-  Synthesis, so a complete `make pnr` would also need the list extended and
-  many hours of layout. The top-level gate-level check has not run on this
-  RTL. `make synth` has not run on this RTL for `lgs_top`, `lgs_stage`,
-  `lgs_deparse`, the parse engine, the parse TCAM and `lgs_parse` (see
+- Release 1.0 is not declared. `make pnr` has not passed: seven of the
+  leaves finished layout and met every target (`lgs_port_in`,
+  `lgs_deparse_l4` and `lgs_deparse_gap` on this RTL, `lgs_xbar_crc`,
+  `lgs_tcam` at 16 entries, `lgs_deparse_region` and `lgs_deparse_ipv4` on
+  51674c0), and the others were not run on this RTL (see Layout; `lgs_salu`
+  at depth 256 needs about 9 GB in detailed routing and must run alone on
+  this machine, and `lgs_deparse_build`, `_pack_low` and `_csum` need pins on
+  more layers to stay within its memory). `LEAVES` of `syn/Makefile` names 7
+  of the leaves of the table in Synthesis, so a complete `make pnr` also
+  needs the list extended and many hours of layout. The top-level gate-level
+  check ran with the netlist of `lgs_xbar_crc` only. `make synth` has not
+  run on this RTL for the parse engine, `lgs_parse`, `lgs_action`,
+  `lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`, and
+  some stage and deparser units have figures from 51674c0 only (see
   Synthesis).
-- `lgs_action_copy` (45,446 cells) and `lgs_deparse_pack_low` (45,655) are
-  above the 40,000 cells of a layout leaf. Only the `ARRAY` 0 variant of
-  `lgs_salu` is synthesized and laid out; the `ARRAY` 1 variant differs in
-  its ECC unit code and one configuration decode bit.
+- `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
+  `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
+  `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
+  Only the `ARRAY` 0 variant of `lgs_salu` is synthesized and laid out; the
+  `ARRAY` 1 variant differs in its ECC unit code and one configuration
+  decode bit.
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- `.ci/run` is not shown to finish within 90 minutes on two cores. Its
-  processor time on this RTL is 10,070 s, so two cores of its own need at
-  least 84 minutes, and the two-core measurement (3,992 s) ran part of its
-  checks on other cores (see Build and test). `make test` is most of it
-  (7,134 s), of which the top-level build and runs on the two-stage build
-  take 4,890 s.
+- `.ci/run` does not finish within 90 minutes on two cores: on this RTL it
+  took 98 minutes there (5,905 s, 11,665 s of processor time, with the
+  machine's other cores loaded), within the 120 minutes after which a run
+  lands nothing but above the 90 minutes it must keep to. The top-level tests
+  are most of it (6,636 s), and their time goes into the model's evaluation
+  of the parse engines' logic every cycle and into the 4,174-cycle table
+  sweep of every case. The private stage build cut the unit part by about
+  1,300 s of processor time; faster top-level drivers and monitors, a
+  coverage-based choice of cases for each mutant row and a private
+  exact-match build were tried and saved no measurable time.
 - Budget frames beside line-rate traffic. With budget frames back to back on
   one port, 21 of 1,800 eight-step frames of the other three ports took 201
   to 213 cycles from EOP to the first egress beat
@@ -435,8 +497,12 @@ of its RTL.
   offered rate against the design review's bound of 0.766 (0.580 with six
   contexts per engine), with no frame corrupted or out of order. Frames wait
   behind the budget frame of their own port and the backlog outgrows the
-  port buffers (1,351 good frames dropped for buffer space). This is the
-  best figure after two attempts.
+  port buffers (1,351 frames dropped for buffer space, 1,214 of them good).
+  With a share of 32 contexts per port instead of the 16 that the tests
+  program the figure was 0.687, so the share does not set the limit. The
+  good frames offer 6.6 steps per cycle, below the parser's eight, and
+  every context is held through the reorder wait, so the 64 contexts are
+  the likely limit. This is the best figure after two attempts.
 - A commit under full line rate adds its pause to the latency of the frames
   behind it until the traffic eases, because the parser admits at most one
   frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
@@ -486,7 +552,7 @@ of its RTL.
   frames to leave it unchanged.
 - The gate-level reset check does not check output bits fed by unreset state
   or RAM data, and Icarus runs it without delays.
-- At twelve stages the EOP-to-first-beat latency is above 200 cycles; the
+- At twelve stages the EOP-to-first-beat latency is 236 to 239 cycles; the
   200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
@@ -498,9 +564,8 @@ of its RTL.
 - The area goals of the architecture were missed after two attempts, with the
   best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
-  against 1,100,000. The parse engine and `lgs_parse_key` were not
-  synthesized at eight contexts per engine; the key leaf was 38,365 cells at
-  six and selects among eight windows now, so it may pass 40,000.
+  against 1,100,000. The parse engine was not synthesized at eight contexts
+  per engine.
 - The four deparser lanes differ only in their `LANE` parameter, which the
   parent's black box of `lgs_deparse_lane` does not tell apart. The outer
   instance of the checksum step keeps three register stages of a record that
