@@ -439,8 +439,8 @@ outputs by name and every other output bit whose fan-in, traced back through
 flops, holds only flops with reset, inputs and constants; bits fed by
 unreset state or RAM data are counted, not checked. The top-level check
 (`dv/gl/top_check.py`) passed on this RTL: `tb_e2e.ecmp_program` (300
-packets) on the two-stage build with the laid-out netlist of `lgs_xbar_crc`
-in place of its RTL.
+packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
+(all four ports) and `lgs_xbar_crc` in place of their RTL.
 
 ## Known issues
 
@@ -454,7 +454,8 @@ in place of its RTL.
   more layers to stay within its memory). `LEAVES` of `syn/Makefile` names 7
   of the leaves of the table in Synthesis, so a complete `make pnr` also
   needs the list extended and many hours of layout. The top-level gate-level
-  check ran with the netlist of `lgs_xbar_crc` only. `make synth` has not
+  check ran with the netlists of `lgs_port_in` and `lgs_xbar_crc` only.
+  `make synth` has not
   run on this RTL for the parse engine, `lgs_parse`, `lgs_action`,
   `lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`, and
   some stage and deparser units have figures from 51674c0 only (see
