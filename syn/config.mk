@@ -94,6 +94,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # positions.
 PIN_LAYERS_H_lgs_action_slot = M4 M6
 PIN_LAYERS_V_lgs_action_slot = M5 M7
+PIN_LAYERS_H_lgs_xbar_slice = M4 M6
+PIN_LAYERS_V_lgs_xbar_slice = M5 M7
 export IO_PLACER_H = $(or $(PIN_LAYERS_H_$(UNIT)),M4)
 export IO_PLACER_V = $(or $(PIN_LAYERS_V_$(UNIT)),M5)
 

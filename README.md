@@ -378,8 +378,8 @@ bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 except the leaves whose pins need a longer die perimeter (`lgs_deparse_ipv4`
 at 25%, `lgs_deparse_csum` at 28%, `lgs_deparse_build` at 6% and
 `lgs_stage_out` at 8%, each from the perimeter that pin placement asked for
-at 40%), `lgs_action_slot` (30%, with pins on M4 to M7, not yet run) and
-`lgs_port_in` (60%). The detailed router keeps every worker of one
+at 40%), `lgs_action_slot` (30%, with pins on M4 to M7) and `lgs_port_in`
+(60%). `lgs_xbar_slice` also takes pins on M4 to M7. The detailed router keeps every worker of one
 checkerboard colour in memory until the colour ends, so its memory grows with
 the die area: `lgs_port_in`, mostly RAM macros, held 10.2 GB at 40% and
 8.85 GB at 60%. The hold repair of `lgs_port_in` takes a 15 ps margin and may
@@ -393,11 +393,12 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Eight leaves finished layout and met every target, and their netlists left
+Nine leaves finished layout and met every target, and their netlists left
 reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
-declared. `lgs_port_in`, `lgs_deparse_l4`, `lgs_deparse_gap` and
-`lgs_parse_step` were laid out on this landing's RTL (7650433); the other four on revision 51674c0,
+declared. `lgs_port_in`, `lgs_deparse_l4`, `lgs_deparse_gap`,
+`lgs_parse_step` and `lgs_parse_policy` were laid out on this landing's RTL
+(7650433); the other four on revision 51674c0,
 whose RTL of these leaves this landing leaves unchanged (they do not take
 the commit record, whose new bit is the only change to the files they
 compile). Figures from `syn/layout_report.py`, reset check from
@@ -415,8 +416,12 @@ violations after the first, and of `lgs_port_in` in five from 4,461.
 | `lgs_deparse_l4` | full size | 14,271 | 1,515 | 0.44 | +344.9 / 0 | +30.8 | 0 | 15,678 of 15,678 | met, 6,867 s and 4.7 GB |
 | `lgs_deparse_gap` | full size | 20,633 | 3,914 | 0.44 | +630.9 / 0 | +18.4 | 0 | 19,378 of 19,378 | met, 4,147 s and 7.8 GB |
 | `lgs_parse_step` | full size | 7,508 | 848 | 0.48 | +65.2 / 0 | +39.6 | 0 | 7,547 of 7,547 | met, 1,657 s and 2.6 GB |
+| `lgs_parse_policy` | full size | 12,733 | 1,476 | 0.42 | +507.3 / 0 | +38.4 | 0 | 12,158 of 12,158 | met, 3,400 s and 4.2 GB |
+| `lgs_xbar_slice` | full size, pins on M4 to M7 | | | | | | | | in global routing at the end of the run; with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40% |
+| `lgs_parse_run` | full size | | | | | | | | in detailed routing at the end of the run (9,563 violations after the first pass) |
+| `lgs_parse_ctx` | full size | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions on M4 and M5 at 40% |
 | `lgs_deparse_csum` | full size, 28% utilization, 51674c0 | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
-| `lgs_action_slot` | full size, 10% utilization, 51674c0 | | | | | | | | stopped in the first pass of detailed routing (3,420 violations at 40%, 6.2 GB) to free memory |
+| `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | in the first pass of detailed routing at the end of the run (at 10% with pins on M4 and M5 on 51674c0 it was stopped in the first pass at 6.2 GB) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
@@ -426,13 +431,14 @@ machine's memory, and `lgs_deparse_lane` holds its own RAMs around the black
 box of `lgs_deparse_beat`, whose boundary model the layout target does not
 make.
 
-The reset check passed on the eight laid-out netlists (`lgs_tcam` with 2
+The reset check passed on the nine laid-out netlists (`lgs_tcam` with 2
 control outputs checked and 40 output bits fed by unreset state or RAM data,
 `lgs_port_in` with 7 control outputs checked and 1,050 bits counted,
 `lgs_deparse_gap` with `valid_o` known from the first cycle of reset,
 `lgs_deparse_l4`, whose valid fields of `region_o` and `part_o` are set by
 reset alone and were checked from the first cycle after it,
 `lgs_parse_step` with 1 control output and 4 other outputs set by reset,
+`lgs_parse_policy` with 2 outputs set by reset and 2 known after a flush,
 `lgs_deparse_region` and `lgs_deparse_ipv4`, and `lgs_xbar_crc`, which has no
 reset, after a flush of 16 cycles with known inputs) and on the synthesized netlists of `lgs_action_copy`,
 `lgs_action_slot`, `lgs_deparse_build`, `_cfg`, `_emit`, `lgs_stage_out`,
@@ -446,14 +452,15 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: eight of the
+- Release 1.0 is not declared. `make pnr` has not passed: nine of the
   leaves finished layout and met every target (`lgs_port_in`,
-  `lgs_deparse_l4`, `lgs_deparse_gap` and `lgs_parse_step` on this RTL, `lgs_xbar_crc`,
+  `lgs_deparse_l4`, `lgs_deparse_gap`, `lgs_parse_step` and
+  `lgs_parse_policy` on this RTL, `lgs_xbar_crc`,
   `lgs_tcam` at 16 entries, `lgs_deparse_region` and `lgs_deparse_ipv4` on
   51674c0), and the others were not run on this RTL (see Layout; `lgs_salu`
   at depth 256 needs about 9 GB in detailed routing and must run alone on
-  this machine, and `lgs_deparse_build`, `_pack_low` and `_csum` need pins on
-  more layers to stay within its memory). `LEAVES` of `syn/Makefile` names 7
+  this machine, and `lgs_deparse_build`, `_pack_low`, `_csum` and
+  `lgs_parse_ctx` need pins on more layers to stay within its memory). `LEAVES` of `syn/Makefile` names 7
   of the leaves of the table in Synthesis, so a complete `make pnr` also
   needs the list extended and many hours of layout. The top-level gate-level
   check ran with the netlists of `lgs_port_in` and `lgs_xbar_crc` only.
