@@ -61,11 +61,8 @@ sessions:
 	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing
 	$(MAKE) --no-print-directory -j$(MODEL_JOBS) model_WC model_BC
 
-model_WC:
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_wc MODEL_CORNER=WC
-
-model_BC:
-	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_bc MODEL_CORNER=BC
+model_WC model_BC: model_%:
+	$(ORFS) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=timing_$* MODEL_CORNER=$*
 
 report:
 	@for unit in $(UNITS); do \

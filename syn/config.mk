@@ -92,12 +92,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
 # positions.
-PIN_LAYERS_H_lgs_action_slot = M4 M6
-PIN_LAYERS_V_lgs_action_slot = M5 M7
-PIN_LAYERS_H_lgs_xbar_slice = M4 M6
-PIN_LAYERS_V_lgs_xbar_slice = M5 M7
-export IO_PLACER_H = $(or $(PIN_LAYERS_H_$(UNIT)),M4)
-export IO_PLACER_V = $(or $(PIN_LAYERS_V_$(UNIT)),M5)
+FOUR_PIN_LAYER_LEAVES = lgs_action_slot lgs_xbar_slice
+export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
+export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
 # Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells,
 # and at 40% its die perimeter (218 um) holds 2,212 pin positions on M4 and M5.
