@@ -25,8 +25,15 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam lgs_action_slot lgs_action_copy \
   lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out lgs_stage lgs_top
 
-# leaves laid out by make pnr, those the parser, stage and deparser work leaves alone first
-LEAVES ?= lgs_tcam lgs_salu lgs_xbar_slice lgs_port_in lgs_action_slot lgs_cntmtr lgs_xbar_crc
+# every leaf, laid out by make pnr
+LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
+  lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 lgs_deparse_ipsum \
+  lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum lgs_deparse_gap \
+  lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_beat \
+  lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_window lgs_parse_run \
+  lgs_parse_extract lgs_parse_place lgs_parse_store lgs_parse_policy \
+  lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_slot lgs_action_copy \
+  lgs_salu lgs_cntmtr lgs_stage_out
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
 .PHONY: all synth netlist timing sessions model_WC model_BC report pnr layout clean

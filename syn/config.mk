@@ -92,7 +92,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
 # positions.
-FOUR_PIN_LAYER_LEAVES = lgs_action_slot lgs_xbar_slice
+FOUR_PIN_LAYER_LEAVES = lgs_action_slot lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
+  lgs_deparse_csum lgs_deparse_pack_low lgs_deparse_pack_high lgs_stage_out
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -102,11 +103,18 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 # alone the router had passed 6.2 GB at 40% of its first pass.
 UTILIZATION_lgs_action_slot = 30
 # Leaves whose pins need a longer perimeter than 40% leaves them, from the
-# perimeter that pin placement asks for, with some margin.
+# perimeter that pin placement asks for, with some margin. The parse context
+# store has 10,550 pins, 3,992 positions on M4 and M5 at 40%. The crossbar
+# slice at 40% with pins on M4 to M7 left global-route overflow after 29
+# extra iterations. The high byte packer asked 615 um of perimeter at 40%
+# with its 6,408 pins, against 330 um.
 UTILIZATION_lgs_deparse_ipv4 = 25
-UTILIZATION_lgs_deparse_csum = 28
-UTILIZATION_lgs_deparse_build = 6
-UTILIZATION_lgs_stage_out = 8
+UTILIZATION_lgs_deparse_build = 16
+UTILIZATION_lgs_stage_out = 22
+UTILIZATION_lgs_parse_ctx = 16
+UTILIZATION_lgs_deparse_pack_low = 30
+UTILIZATION_lgs_deparse_pack_high = 30
+UTILIZATION_lgs_xbar_slice = 25
 # The input port is mostly macro area. At 40% the router, which keeps every
 # worker of one checkerboard colour in memory until the colour ends, reached
 # 10.2 GB on the empty core, and at 60% it peaked at 8.8 GB.

@@ -8,7 +8,7 @@ TB_PUBLIC = ROOT / "dv" / "tb" / "lgs_tb.vlt"
 
 BUILDS = {
     "top_s1": {"NUM_STAGES": 1, "EXACT_DEPTH": 256},
-    "top_s2": {"NUM_STAGES": 2, "EXACT_DEPTH": 256},
+    "top_s2": {"NUM_STAGES": 2, "EXACT_DEPTH": 256, "SALU_DEPTH": 1024},
     "top_s8": {"NUM_STAGES": 8},
     "top_s12": {"NUM_STAGES": 12},
     "top_small": {"NUM_STAGES": 1, "EXACT_DEPTH": 256, "TCAM_ENTRIES": 16, "SALU_DEPTH": 256},
