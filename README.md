@@ -283,11 +283,10 @@ does, and then repairs the design, because an unbuffered input with a wide
 fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
 otherwise leave a slew that placement never sees.
 
-`make synth` ran on this landing's RTL (7650433) for the units marked with
-it. The port and control units ran on a44fea3, whose RTL is this landing's.
-The other stage and deparser units ran on 51674c0, before the commit record
-gained its `parse_load` bit, and were not run again; of the units run again
-that do not take the commit record, each gave its earlier figures exactly.
+`make synth` ran on this landing's RTL (7650433) for every unit but the port
+and control units, which ran on a44fea3, whose RTL is this landing's. The
+stage and deparser leaves that had figures from an earlier revision (51674c0)
+gave the same figures again.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
 |---|---|---|---|---|---|---|
@@ -303,31 +302,39 @@ that do not take the commit record, each gave its earlier figures exactly.
 | `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | 7650433 |
 | `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 7650433 |
 | `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 7650433 |
+| `lgs_parse_engine` (eight contexts) | 416,716 | 0 | 238.6 | 73.3 | 0 | 7650433 |
 | `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 7650433 |
 | `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 7650433 |
 | `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 7650433 |
-| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 51674c0 |
-| `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 51674c0 |
-| `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 51674c0 |
+| `lgs_parse` | 4,246,061 | 0 | **-181.9** (total -10,203.1) | 33.1 | 0 | 7650433 |
+| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 7650433 |
+| `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 7650433 |
+| `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 7650433 |
 | `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | 7650433 |
 | `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 7650433 |
-| `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 51674c0 |
+| `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 7650433 |
 | `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 7650433 |
 | `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 7650433 |
+| `lgs_action` | 631,457 | not kept | 217.7 | 33.1 | not kept | 7650433 |
 | `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 | 7650433 |
-| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 51674c0 |
-| `lgs_stage_out` | 22,750 | 0 | 757.1 | 53.1 | 0 | 51674c0 |
+| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 7650433 |
+| `lgs_stage_out` | 22,750 | 0 | 757.1 | 53.1 | 0 | 7650433 |
+| `lgs_stage` | 1,250,477 | 670 | 371.0 | 24.2 | not kept | 7650433 |
 | `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 7650433 |
-| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 51674c0 |
-| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 51674c0 |
-| `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 51674c0 |
+| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 7650433 |
+| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 7650433 |
+| `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 7650433 |
 | `lgs_deparse_pack_high` | 21,852 | 0 | 801.6 | 53.1 | 0 | 7650433 |
+| `lgs_deparse_beat` | 19,007 | 0 | 566.5 | 50.8 | not kept | 7650433 |
+| `lgs_deparse_lane` | 55,715 | 40 | 589.5 | 21.4 | not kept | 7650433 |
+| `lgs_deparse` | 485,213 | 160 | 229.6 | 60.6 | not kept | 7650433 |
+| `lgs_top` (eight stages) | 14,835,034 | 5,552 | 188.3 | 33.1 | 0 | 7650433 |
 
 `lgs_parse_extract` met the clock after the window of the stepping context
 was registered in its own leaf (`lgs_parse_window`) and the run extract moved
@@ -338,12 +345,23 @@ took 2,457 s in repair and 7,017 s in all, `lgs_parse_hit` 1,734 s, because
 the repair times the input ports again on every pass and the model writer
 searches the cone of every input bit. Each boundary model is written in a
 session of its own corner from the repaired netlist, and `MODEL_JOBS=2` runs
-the two side by side. Not synthesized on this RTL: the parse engine (its
-timing was in repair at the end of the run), `lgs_parse`, `lgs_action`,
-`lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`.
-Earlier figures: `lgs_stage` 1,225,993 cells +409 ps, `lgs_deparse` 465,209
-cells +137 ps, `lgs_top` 13,157,066 cells +117 ps WC setup and +33 ps BC hold,
-all on the RTL of an earlier landing, before the three-cycle parse step.
+the two side by side. The timing of the parse engine took 5,313 s.
+
+`lgs_parse` misses the clock by 181.9 ps at WC, with a total negative slack
+of 10,203.1 ps. The failing paths start at the context port of an engine
+(`g_engine[7].u_engine/port_o`), run through the output arbiter's pick over
+the 64 contexts, where done, port and sequence number are compared in one
+cycle, to the arbiter's context free outputs, and end at `free_i` of another
+engine, whose boundary model asks 188.5 ps of setup. A register on the free
+outputs would remove the path and free a context one cycle later; it was not
+made. This is the second attempt at the parser's clock: the first, before the
+three-cycle step, missed by 529 ps in the read of the parse TCAM. The logic
+of `lgs_parse` outside its engines and its TCAM (dispatch, window fetch,
+output arbiter and checksum records) is 623,271 cells. `lgs_top` meets the
+clock because it times `lgs_parse` through its boundary model, which does not
+hold the paths inside it. The macro count and the Through figure of
+`lgs_action` and the Through figures of `lgs_stage` and the deparser's
+parents were not kept from their runs.
 
 The hold figures of a parent are taken against fast-corner boundary models
 of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
@@ -375,11 +393,16 @@ propagated clock after clock tree synthesis (about 425 ps WC and 290 ps BC in
 timing exceptions. The arrays whose size is a parameter are laid out at the
 bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 `lgs_exact` at depth 256), and the others at full size, at 40% utilization
-except the leaves whose pins need a longer die perimeter (`lgs_deparse_ipv4`
-at 25%, `lgs_deparse_csum` at 28%, `lgs_deparse_build` at 6% and
-`lgs_stage_out` at 8%, each from the perimeter that pin placement asked for
-at 40%), `lgs_action_slot` (30%, with pins on M4 to M7) and `lgs_port_in`
-(60%). `lgs_xbar_slice` also takes pins on M4 to M7. The detailed router keeps every worker of one
+except where the pins need a longer die perimeter than 40% leaves them. Pins
+go on M4 and M5, and on the leaves with the most pins also on M6 and M7
+(`lgs_action_slot`, `lgs_xbar_slice`, `lgs_parse_ctx`, `lgs_deparse_build`,
+`_csum`, `_pack_low`, `_pack_high` and `lgs_stage_out`), which holds 1.75
+times as many pins on the same perimeter. The utilization is lowered to 30%
+for `lgs_action_slot`, `lgs_deparse_pack_low` and `_pack_high`, 25% for
+`lgs_deparse_ipv4` and `lgs_xbar_slice`, 22% for `lgs_stage_out` and 16% for
+`lgs_parse_ctx` and `lgs_deparse_build`, each from the perimeter that pin
+placement asked for at 40%, and raised to 60% for `lgs_port_in`, which is
+mostly RAM macros. The detailed router keeps every worker of one
 checkerboard colour in memory until the colour ends, so its memory grows with
 the die area: `lgs_port_in`, mostly RAM macros, held 10.2 GB at 40% and
 8.85 GB at 60%. The hold repair of `lgs_port_in` takes a 15 ps margin and may
@@ -417,11 +440,11 @@ violations after the first, and of `lgs_port_in` in five from 4,461.
 | `lgs_deparse_gap` | full size | 20,633 | 3,914 | 0.44 | +630.9 / 0 | +18.4 | 0 | 19,378 of 19,378 | met, 4,147 s and 7.8 GB |
 | `lgs_parse_step` | full size | 7,508 | 848 | 0.48 | +65.2 / 0 | +39.6 | 0 | 7,547 of 7,547 | met, 1,657 s and 2.6 GB |
 | `lgs_parse_policy` | full size | 12,733 | 1,476 | 0.42 | +507.3 / 0 | +38.4 | 0 | 12,158 of 12,158 | met, 3,400 s and 4.2 GB |
-| `lgs_xbar_slice` | full size, pins on M4 to M7 | | | | | | | | in global routing at the end of the run; with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40% |
-| `lgs_parse_run` | full size | | | | | | | | in detailed routing at the end of the run (9,563 violations after the first pass) |
-| `lgs_parse_ctx` | full size | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions on M4 and M5 at 40% |
+| `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
+| `lgs_parse_run` | full size | 21,664 | 2,309 | 0.44 | +138.3 / 0 | +20.6 | 0 | 22,872 of 22,872 | met, 6,577 s and 6.7 GB |
+| `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_deparse_csum` | full size, 28% utilization, 51674c0 | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
-| `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | in the first pass of detailed routing at the end of the run (at 10% with pins on M4 and M5 on 51674c0 it was stopped in the first pass at 6.2 GB) |
+| `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
@@ -574,8 +597,13 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
 - The area goals of the architecture were missed after two attempts, with the
   best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
-  against 1,100,000. The parse engine was not synthesized at eight contexts
-  per engine.
+  against 1,100,000. On this RTL they are 631,457, 416,716 (eight contexts
+  per engine) and 1,250,477 (`make synth`).
+- `lgs_parse` misses the 1,667 ps clock by 181.9 ps at WC in `make synth`,
+  the best figure after two attempts, on the path from an engine's context
+  port through the output arbiter's pick to another engine's context free
+  input (see Synthesis). Its own logic outside the engines and the TCAM,
+  623,271 cells, is not split into layout leaves.
 - The four deparser lanes differ only in their `LANE` parameter, which the
   parent's black box of `lgs_deparse_lane` does not tell apart. The outer
   instance of the checksum step keeps three register stages of a record that
