@@ -99,8 +99,8 @@ Architecture review
      - The stage budget is 14 cycles and the 200-cycle target is stated for
        eight stages. The built stage takes 16 cycles because of the meter
        colour latency, which the README lists as a known issue.
-     - top level ``tb_targets.latency`` at one, eight and twelve stages: 169
-       cycles at most at eight stages and 233 at twelve, equal for hits and
+     - top level ``tb_targets.latency`` at one, eight and twelve stages: 175
+       cycles at most at eight stages and 239 at twelve, equal for hits and
        misses
    * - DR11
      - With 10% budget-exhausting frames the mean is 10.4 steps against eight
@@ -241,7 +241,7 @@ reviewed with the requirements and the changed plan only.
      - Lane credits and header rows are 64 up to eight stages and 128 above.
      - deparse ``header_rows_deep`` (twelve stages, 128 frames in flight on
        one lane); ``tb_targets.line_rate_64`` on the twelve-stage build
-       (10,000 frames in 10,002 cycles, no drop)
+       (10,000 frames in 10,005 cycles, no drop)
 
 Parser step change
 ------------------
@@ -289,7 +289,9 @@ the changed plan only.
        stay at 64 and 128, because the round trip grows by 8 cycles.
      - top level ``tb_targets.line_rate_64`` and
        ``tb_targets.line_rate_budget`` at eight stages (figures in the
-       README); parse ``test_contention``
+       README), of which ``line_rate_budget`` fails because the ports drop
+       good frames for buffer space, a known issue of the README; parse
+       ``test_contention``
    * - DR17
      - The parser pauses dispatch at a commit until old-epoch frames have
        left it, about 108 cycles behind a budget frame.
@@ -318,10 +320,11 @@ the changed plan only.
        past their eighth step.
      - parse ``test_latency_beside_budget_frames`` (36 to 41 cycles pop to
        slot) and ``test_budget_port_beside_line_rate``, which fails with
-       budget frames back to back (up to 55 cycles against 44), a known issue
-       of the README; top level
-       ``tb_targets.latency_budget_neighbour`` and
-       ``latency_budget_neighbour_paced`` at eight stages
+       budget frames back to back (up to 60 cycles against 44), a known issue
+       of the README; top level ``tb_targets.latency_budget_neighbour_paced``
+       at eight stages, and ``tb_targets.latency_budget_neighbour``, which
+       fails with budget frames back to back (21 of 1,800 frames over 200
+       cycles), also a known issue
    * - DR19
      - Counters and meters have fixed sizes, so they cannot be laid out at a
        reduced parameter value.

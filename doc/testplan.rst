@@ -77,12 +77,12 @@ Cover statement                            Case
                                            move
 =========================================  ==========================================
 
-At two stages the epoch switch itself finds no old-epoch packet left in the
-stages, because the 258-cycle action word copy outlasts the drain of the
-parser and the stages. The switch with old-epoch packets still in the stages
-is the aim of ``tb_e2e.commit_with_packets_in_stages``, which runs at two
-stages in ``make test`` (a known failure, since the corner is not reached
-there) and at eight stages in ``make targets``.
+The epoch switch with old-epoch packets still in the stages is the aim of
+``tb_e2e.commit_with_packets_in_stages``, which runs at two stages in
+``make test`` and at eight stages in ``make targets``. Its frames take one or
+two parse steps, so the parser drains soon after its pause starts, and the
+case fails unless the first new-epoch packet enters the stages before the
+last old-epoch packet has left them.
 
 Parse errors are covered for every error code under every policy, as seen on
 the parser's error event (``lgs_parse_cover``). The codes are ``Trunc``,

@@ -225,7 +225,7 @@ run on this landing's RTL; the budget cases gave the same figures there as on
 | the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 7650433, fails |
 | the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 196 cycles | `make targets` (`latency_budget_neighbour_paced`), 7650433 |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 38fefa4 + 9330541 |
-| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight (plus the two cycles that the interface manual states), no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed one cycle after the last old-epoch slot, 255 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 213 cycles of latency | `make targets` (`latency_commit`), 38fefa4 + 9330541 |
+| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed one cycle after the last old-epoch slot, 255 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 213 cycles of latency | `make targets` (`latency_commit`), 38fefa4 + 9330541 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
 
 Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
@@ -460,10 +460,10 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   51674c0), and the others were not run on this RTL (see Layout; `lgs_salu`
   at depth 256 needs about 9 GB in detailed routing and must run alone on
   this machine, and `lgs_deparse_build`, `_pack_low`, `_csum` and
-  `lgs_parse_ctx` need pins on more layers to stay within its memory). `LEAVES` of `syn/Makefile` names 7
-  of the leaves of the table in Synthesis, so a complete `make pnr` also
-  needs the list extended and many hours of layout. The top-level gate-level
-  check ran with the netlists of `lgs_port_in` and `lgs_xbar_crc` only.
+  `lgs_parse_ctx` need pins on more layers to stay within its memory).
+  `LEAVES` of `syn/Makefile` names all 34 leaves, so a complete `make pnr`
+  needs many hours of layout. The top-level gate-level check ran with the
+  netlists of `lgs_port_in` and `lgs_xbar_crc` only.
   `make synth` has not
   run on this RTL for the parse engine, `lgs_parse`, `lgs_action`,
   `lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`, and
