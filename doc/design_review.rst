@@ -331,5 +331,5 @@ the changed plan only.
      - low
      - ``lgs_cntmtr`` is laid out at full size. Its arrays are macros and its
        logic is near 40,000 cells.
-     - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; its
-       layout is in the README
+     - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; the
+       README's layout section gives its result or says that it was not run

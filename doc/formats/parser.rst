@@ -509,3 +509,6 @@ one budget frame every 40 cycles on the fourth
 Same traffic, four commits                       pauses of 72 to 114 cycles
 Same, budget frames back to back on the fourth   36 to 55 cycles, mean 37.9
 ===============================================  ============================
+
+In the last case a frame waits up to 60 cycles from its pop to its step slot,
+above the 44 cycles of the latency budget.

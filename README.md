@@ -545,6 +545,11 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   16 steps or more below its line rate even when the other ports are idle
   (about 0.21 frames per cycle with the earlier limit of 12; not measured at
   16).
+- `tb_targets.latency_commit` checks the commit pause with two cycles of
+  slack over the rule of the interface manual (a pause of at most the parse
+  time of the longest frame in flight) and the resume within three cycles
+  instead of one. The figures it logged meet the exact rule, and the parse
+  unit case `test_commit_beside_budget_frames` checks the exact rule.
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
   `tb_targets.latency_bank_wait`, but that case, with good frames only, also
