@@ -49,7 +49,8 @@ Architecture review
      - A separate CRC-32 pair over the 16 exact-key bytes alone, with exact
        seeds outside the epoch banks, indexes the ways. Writing the seeds while
        entries exist returns StLocked.
-     - stage ``key_and_hashes_match_zlib``, exact ``status_codes``
+     - stage ``key_and_hashes_match_zlib`` and ``random_mix`` (random exact seeds
+       and hash masks with inserts), exact ``status_codes``
    * - DR4
      - An insert's second argument descriptor is rejected and the buffer keeps
        the previous key's upper bytes, so a mixed key is installed with OK.
