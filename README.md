@@ -73,7 +73,7 @@ be run one at a time.
 | `make lint` | Verilator `-Wall` on every unit of the `rtl/*.f` lists at each parameter set of the shipped builds that reaches it (the parse engine, the parse TCAM and the crossbar and hash, which no parameter reaches, once each, and stubbed in their unit's runs), `lgs_top` over port stubs of its units at 1, 8 and 12 stages, and slang on the whole top of each shipped build |
 | `make test` | `make test-units` and `make test-top` side by side |
 | `make test-units` | every unit testbench and the model self-tests, through pytest, with coverage collected |
-| `make test-top` | the top-level tests on the two-stage build with traffic on all four ports, with coverage collected |
+| `make test-top` | the top-level tests on the two-stage build (exact depth 256, stateful depth 1,024) with traffic on all four ports, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
@@ -82,33 +82,34 @@ be run one at a time.
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
-`.ci/run` was measured on two cores (`taskset -c 0,1`, every other process of
-the machine kept on its other six cores by process tree) with an empty HOME,
-on revision e1a58d4, which differs from this landing only in the README, the
-synthesis and layout scripts of `syn/`, the reason text of one known failure
-and a comment in `.ci/run`: it passed its 7 targets in 5,905 s (98 minutes) of wall time, with
-11,665 s of processor time and a peak resident memory of 8.6 GB summed over
-its processes. By target (wall, processor): test-top 5,423 s and 6,636 s (51
-items passed, the build 1,302 s of processor time), test-units 5,901 s and
-2,179 s (113 items passed), mutants 1,267 s and 1,716 s, formal 579 s and
-563 s (28 proofs), lint 2,973 s and 287 s, elab 2,595 s and 280 s, coverage
-4 s. The two cores were busy for the whole run (processor time is 99% of
-twice the wall time), so the wall time follows the processor time. That is
-above the 90 minutes the run must keep to on two cores. The machine's other
-six cores ran layouts and syntheses at the same time, and processor times
-grew with the load: the top-level part took 6,636 s here against 4,890 s in
-the previous measurement. `make coverage` on this run: lines 98.7% (1,248 of
+`.ci/run` was measured on two cores (`taskset -c 0,1`, every other process
+of the machine kept on its other six cores by process tree) with an empty
+HOME, on a clean clone of revision 7059456, whose RTL and tests differ from
+this landing only in the model's and testbench's ECC timing of commit loads
+and the cases that use it (`tb_errors`), and otherwise in the documents.
+`CI_JOBS=2` was set, the job count that `.ci/run` picks on two cores with 12 GB
+or more available. It passed its 7 targets in 3,252 s (54 minutes) of wall
+time, with 6,269 s of processor time and a peak resident memory of 8.4 GB
+summed over its processes. By target (wall, processor): test-top 1,986 s and
+2,978 s (51 items passed), test-units 2,778 s and 1,346 s (113 items
+passed), mutants 800 s and 1,159 s (30 drawn rows, 10 regression rows, 3
+proofs), formal 501 s and 399 s (28 proofs), lint 1,951 s and 187 s, elab
+1,843 s and 198 s, coverage 4 s. The machine's other cores ran layouts and
+builds at the same time. `make coverage` on this run: lines 98.7% (1,247 of
 1,264 points), branches 99.4% (1,572 of 1,582) and 88 of 88 cover points,
-with the exclusions of `dv/coverage/exclusions.txt`. `.ci/run` was not
-measured on eight cores on this RTL.
+with the exclusions of `dv/coverage/exclusions.txt`.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
 clearing its wide temporaries against 4% in Python). One combinational
 function of the model, most of it the logic of the eight parse engines, takes
 a third of that, evaluated every cycle whether the ports are busy or idle.
-Every case also spends 4,174 cycles in the table sweep after reset, set by
-the stateful arrays of depth 4,096.
+The two-stage build of the per-landing tests takes its stateful arrays at
+depth 1,024, so the table sweep after reset takes 1,027 cycles of every case
+against 4,174 at the default depth 4,096. The default depth is built by the
+stage unit testbench and by the one-, eight- and twelve-stage builds of
+`make targets`, and the range ends of the small and large builds take depths
+256 and 16,384.
 
 Every build compiles the Verilator and cocotb runtime through one ccache in
 the build folder, so the runtime is compiled once per run, and
@@ -502,16 +503,6 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- `.ci/run` does not finish within 90 minutes on two cores: on this RTL it
-  took 98 minutes there (5,905 s, 11,665 s of processor time, with the
-  machine's other cores loaded), within the 120 minutes after which a run
-  lands nothing but above the 90 minutes it must keep to. The top-level tests
-  are most of it (6,636 s), and their time goes into the model's evaluation
-  of the parse engines' logic every cycle and into the 4,174-cycle table
-  sweep of every case. The private stage build cut the unit part by about
-  1,300 s of processor time; faster top-level drivers and monitors, a
-  coverage-based choice of cases for each mutant row and a private
-  exact-match build were tried and saved no measurable time.
 - Budget frames beside line-rate traffic. With budget frames back to back on
   one port, 21 of 1,800 eight-step frames of the other three ports took 201
   to 213 cycles from EOP to the first egress beat
