@@ -14,7 +14,8 @@ SOURCE_ORDER = (EXACT, ACTION, SALU0, SALU1, COUNTER, METER)
 
 SBE = "sbe"
 DBE = "dbe"
-# a single-bit error that a read whose timing is open may have corrected
+# a single-bit error that a read whose place against a queued commit load is open may have
+# corrected
 SBE_MAYBE = "sbe?"
 
 
@@ -90,27 +91,36 @@ class Faults:
     def __init__(self):
         self.kind = {}
         self.events = []
+        # first cycle that reads each corrected word whose write-back is still on its way
+        self.writing = {}
 
     def plant(self, unit, index, kind):
         self.kind[(unit, index)] = kind
 
     def repair(self, unit, index):
         self.kind.pop((unit, index), None)
+        self.writing.pop((unit, index), None)
 
-    def read(self, stage, unit, index, correct=False, maybe=False):
+    def read(self, stage, unit, index, correct=False, maybe=False, cycle=None, corrected=None):
         """A read of one word: report its error, and with correct a single-bit one is rewritten.
 
         With maybe the read may not have happened, so its event is only possible and a
-        single-bit error it would correct becomes one that may be left.
+        single-bit error it would correct becomes one that may be left. A correction made
+        with `corrected` is seen only by reads in that cycle or later that give their cycle.
         """
         kind = self.kind.get((unit, index))
         if kind is None:
+            if cycle is not None and cycle < self.writing.get((unit, index), cycle):
+                self.events.append(Event(stage, unit, index, False))
+                return SBE
             return None
         self.events.append(Event(stage, unit, index, kind == DBE, maybe or kind == SBE_MAYBE))
         if correct and kind == SBE and maybe:
             self.kind[(unit, index)] = SBE_MAYBE
         elif correct and kind in (SBE, SBE_MAYBE) and not maybe:
             del self.kind[(unit, index)]
+            if corrected is not None and kind == SBE:
+                self.writing[(unit, index)] = corrected
         return SBE if kind == SBE_MAYBE else kind
 
     def take_events(self):

@@ -13,7 +13,7 @@ from .parser import GLOBAL_RESET, ParserConfig, parse
 from . import stage as S
 from .deparser import NUM_TX_DROP
 from .ingress import NUM_RX_DROP, RX_BUF_FULL
-from .stage import Stage, StageConfig
+from .stage import ACTION_READ, STAGE_CYCLES, Stage, StageConfig
 
 EPOCH_MASK = 0xFFFF
 
@@ -22,6 +22,9 @@ LOAD_BEFORE = "before"
 LOAD_INSIDE = "inside"
 LOAD_AFTER = "after"
 NUM_PORTS = 4
+
+# busy cycles of a commit load, from the cycle after its pulse
+LOAD_CYCLES = 258
 
 CTRL_OPS = {
     enc.OP_TCAM_WRITE: S.CTRL_TCAM_WRITE,
@@ -177,6 +180,19 @@ def hidden_writes(deparser_cfg, parsed, final, hdr_valid):
     """An action changed an image byte that is not emitted; the checksums still count it."""
     return any(parsed[k] != final[k] and not hdr_valid >> deparser_cfg.hdr_id[k] & 1
                for k in range(P.IMAGE_BYTES))
+
+
+def load_place(read, pulse):
+    """Where an action-copy read in cycle `read` falls against a load pulse in cycle `pulse`.
+
+    The stage is busy from the cycle after the pulse, so a read in the pulse cycle still
+    sees the shadow and both banks.
+    """
+    if read <= pulse:
+        return LOAD_BEFORE
+    if read <= pulse + LOAD_CYCLES:
+        return LOAD_INSIDE
+    return LOAD_AFTER
 
 
 class Model:
@@ -403,13 +419,19 @@ class Model:
         expect.response.data = data if status == enc.ST_OK else 0
         return expect
 
-    def scrub_slot(self, index, load=None):
-        """A scrub slot at its place in the pipeline order.
+    def scrub_places(self, cycle, pulse):
+        """Where each stage's action read falls against a load pulse, for a scrub slot that
+        stage 0 takes in `cycle`; the stages are chained directly."""
+        return [load_place(cycle + STAGE_CYCLES * number + ACTION_READ, pulse)
+                for number in range(self.num_stages)]
+
+    def scrub_slot(self, index, load=None, cycle=None):
+        """A scrub slot at its place in the pipeline order, leaving the parser in `cycle`.
 
         load gives, for each stage, where its read of the action copies falls against the
-        open commit load: LOAD_BEFORE, LOAD_INSIDE, LOAD_AFTER, or a set of two of them when
-        the timing leaves it open. Without it the load is taken as finished. While a load
-        runs, neither the shadow nor the bank being loaded is read.
+        open commit load: LOAD_BEFORE, LOAD_INSIDE, LOAD_AFTER (see scrub_places), or a set
+        of two of them when the load cycle is not known. Without it the load is taken as
+        finished. While a load runs, neither the shadow nor the bank being loaded is read.
         """
         for st in self.stages:
             bank = self.loading[st.number]
@@ -421,11 +443,11 @@ class Model:
             elif LOAD_AFTER in where:
                 self.apply_load(st.number)
             if where == {LOAD_INSIDE}:
-                st.scrub(index, skip=(0, bank))
+                st.scrub(index, skip=(0, bank), cycle=cycle)
             elif LOAD_INSIDE in where:
-                st.scrub(index, maybe=(0, bank))
+                st.scrub(index, maybe=(0, bank), cycle=cycle)
             else:
-                st.scrub(index)
+                st.scrub(index, cycle=cycle)
             self.ecc.record(st.faults.take_events())
 
     def run(self, order):

@@ -17,6 +17,14 @@ CTRL_METER_READ = 6
 COUNTERS = 1024
 METERS = 512
 ACTION_WORDS = 256
+
+# cycles from slot_i to slot_o and to the action RAM read
+STAGE_CYCLES = 16
+ACTION_READ = 7
+# A scrub write-back reaches the action RAM in t+9, so reads in t+8 and t+9 still see the
+# stored error and report it again.
+SCRUB_CORRECTED = 3
+
 OP_BITS = 60
 OPS = 32
 
@@ -333,7 +341,8 @@ class Stage:
         action, data, source, tcam_index = self.resolve(cfg, key)
         self._exact_lookup_event(key[:16])
         copy = 1 + (meta.epoch & 1)
-        if self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, action)) == ecc.DBE:
+        read = self.action_read(meta.ts_pipe + 1) if meta.ts_pipe is not None else None
+        if self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, action), cycle=read) == ecc.DBE:
             word = cfg.word(cfg.policy["error_action"])
         else:
             word = cfg.word(action)
@@ -441,19 +450,27 @@ class Stage:
         if kind == ecc.DBE and unit in self.dbe:
             self.dbe[unit].add(index)
 
-    def scrub(self, index, skip=(), maybe=()):
+    def action_read(self, cycle):
+        """Cycle of the action RAM read of a slot that leaves the parser in `cycle`."""
+        return cycle + STAGE_CYCLES * self.number + ACTION_READ
+
+    def scrub(self, index, skip=(), maybe=(), cycle=None):
         """One scrub slot: every ECC-protected RAM read at the index modulo its depth.
 
         The action copies in skip are not read, and those in maybe may or may not be read,
-        because a commit load is running around the slot.
+        because a commit load is running around the slot. With the cycle in which the slot
+        left the parser, a packet that reads a corrected action word before the write-back
+        has reached the RAM still reports its error.
         """
+        read = self.action_read(cycle) if cycle is not None else None
         for way in range(4):
             self.faults.read(self.number, ecc.EXACT, ecc.exact_index(way, index % self.exact.depth),
                              correct=True)
         for copy in range(3):
             if copy not in skip:
                 self.faults.read(self.number, ecc.ACTION, ecc.action_index(copy, index % ACTION_WORDS),
-                                 correct=True, maybe=copy in maybe)
+                                 correct=True, maybe=copy in maybe, cycle=read,
+                                 corrected=None if read is None else read + SCRUB_CORRECTED)
         for unit, depth in ((ecc.SALU0, self.salu_depth), (ecc.SALU1, self.salu_depth),
                             (ecc.COUNTER, COUNTERS), (ecc.METER, METERS)):
             self.faults.read(self.number, unit, index % depth, correct=True)

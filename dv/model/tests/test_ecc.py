@@ -6,7 +6,7 @@ from lgsmodel import Model, ecc
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
-from lgsmodel.model import LOAD_AFTER, LOAD_INSIDE
+from lgsmodel.model import LOAD_AFTER, LOAD_BEFORE, LOAD_CYCLES, LOAD_INSIDE, load_place
 from tests.cases import basic_graph as G
 
 FRAME = bytes(Ether(**G.MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=5, dport=6) / Raw(b"e" * 20))
@@ -146,8 +146,70 @@ def test_commit_corrects_shadow_errors_and_keeps_uncorrectable_ones():
     assert counts(m) == (0, 0)
 
 
-def test_scrub_reads_at_the_end_of_a_timed_load():
-    """A read that may fall after the load leaves it open, so the next read may still fall inside."""
+def test_load_place_edges():
+    pulse = 1000
+    offsets = (-1, 0, 1, LOAD_CYCLES, LOAD_CYCLES + 1)
+    assert [load_place(pulse + offset, pulse) for offset in offsets] == \
+        [LOAD_BEFORE, LOAD_BEFORE, LOAD_INSIDE, LOAD_INSIDE, LOAD_AFTER]
+
+
+def test_scrub_places_follow_the_stage_chain():
+    m = Model(num_stages=3)
+    pulse = 1000
+    assert m.scrub_places(pulse - 7, pulse) == [LOAD_BEFORE, LOAD_INSIDE, LOAD_INSIDE]
+    assert m.scrub_places(pulse - 23, pulse) == [LOAD_BEFORE, LOAD_BEFORE, LOAD_INSIDE]
+    assert m.scrub_places(pulse + LOAD_CYCLES - 38, pulse) == [LOAD_INSIDE, LOAD_INSIDE, LOAD_AFTER]
+
+
+def test_scrub_reads_on_the_edges_of_a_timed_load():
+    """Reads in the pulse cycle see every copy, reads in the 258 busy cycles only the bank in
+    use, and the count is exact."""
+    m = counting_model()
+    m.timed_loads = True
+    for stage in range(2):
+        for word in (4, 5, 6, 7):
+            for copy in range(3):
+                m.stages[stage].plant(ecc.ACTION, ecc.action_index(copy, word), ecc.SBE)
+    m.fw.commit()
+    pulse = 1000
+
+    # stage 0 in the pulse cycle and in the first busy cycle, stage 1 inside
+    m.scrub_slot(4, m.scrub_places(pulse - 7, pulse))
+    assert m.ecc.range() == ((4, 4), (0, 0))
+    m.scrub_slot(5, m.scrub_places(pulse - 6, pulse))
+    assert m.ecc.range() == ((6, 6), (0, 0))
+
+    # stage 1 in the last busy cycle, then in the first cycle after it
+    m.scrub_slot(6, m.scrub_places(pulse + LOAD_CYCLES - 23, pulse))
+    assert m.ecc.range() == ((8, 8), (0, 0))
+    m.scrub_slot(7, m.scrub_places(pulse + LOAD_CYCLES - 22, pulse))
+    assert m.ecc.range() == ((11, 11), (0, 0)) and m.load_pending()
+
+    # the shadow word keeps its error, the loaded bank holds it corrected
+    m.scrub_slot(6, m.scrub_places(pulse + LOAD_CYCLES - 6, pulse))
+    assert m.ecc.range() == ((13, 13), (0, 0)) and not m.load_pending()
+    assert sorted(m.stages[1].faults.kind) == [(ecc.ACTION, ecc.action_index(0, word)) for word in (4, 5)]
+
+
+def test_packet_reads_before_the_scrub_write_back():
+    """A packet that reads a word in the two cycles after the scrub read that corrected it
+    reports the error again; a later one finds it corrected."""
+    m = counting_model()
+    copy = 1 + (m.epoch & 1)
+    m.stages[0].plant(ecc.ACTION, ecc.action_index(copy, ACTION), ecc.SBE)
+    m.scrub_slot(ACTION, cycle=100)
+    assert counts(m) == (1, 0)
+    m.packet(0, FRAME, ts_pipe=100)
+    m.packet(1, FRAME, ts_pipe=101)
+    assert counts(m) == (3, 0)
+    m.packet(2, FRAME, ts_pipe=102)
+    m.packet(3, FRAME, ts_pipe=140)
+    assert counts(m) == (3, 0)
+
+
+def test_scrub_reads_at_the_end_of_a_queued_load():
+    """A commit queued behind other descriptors is placed by bounds. A read that may fall after
+    the load leaves it open, so the next read may still fall inside."""
     m = counting_model()
     m.timed_loads = True
     bank = 1 + ((m.epoch + 1) & 1)
