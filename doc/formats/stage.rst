@@ -19,7 +19,10 @@ Pipeline
 --------
 
 Cycle ``t`` is the cycle in which the slot is on ``slot_i``. The slot is on
-``slot_o`` in cycle ``t+16``.
+``slot_o`` in cycle ``t+16``. The stages are chained directly, so stage 0 has a
+slot on ``slot_i`` in the cycle in which the parser puts it on its ``slot_o``,
+and every later stage in the cycle in which the stage before it puts it on
+``slot_o``.
 
 ======  =====================================================================
 Cycle   Step

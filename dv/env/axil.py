@@ -1,6 +1,9 @@
 import logging
+from collections import deque
+from dataclasses import dataclass
 
-from cocotb.triggers import FallingEdge, ReadOnly
+import cocotb
+from cocotb.triggers import Edge, FallingEdge, First, ReadOnly
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 
 from . import regs
@@ -141,3 +144,63 @@ class RawAxil:
                 self._set("bready", 0)
                 return bresp, aw_cycle, w_cycle
             assert self.harness.cycle - start < limit, "AXI4-Lite write timed out"
+
+
+@dataclass
+class Write:
+    cycle: int
+    address: int
+    data: int
+
+
+class WriteMonitor:
+    """Write handshakes at the port, whoever drives them.
+
+    A write is recorded in the cycle in which the later of its AW and W handshakes takes
+    place, the two channels being paired in order.
+    """
+
+    def __init__(self, dut, harness):
+        self.dut = dut
+        self.harness = harness
+        self.writes = []
+        self.on_write = None
+        cocotb.start_soon(self._run())
+
+    def _get(self, name):
+        return int(getattr(self.dut, f"s_axil_{name}").value)
+
+    async def _run(self):
+        dut = self.dut
+        addresses, data = deque(), deque()
+        sampled = False
+        while True:
+            if not sampled:
+                await FallingEdge(dut.clk)
+                await ReadOnly()
+            sampled = False
+            if not int(dut.rst_n.value):
+                addresses.clear()
+                data.clear()
+                await Edge(dut.rst_n)
+                continue
+            cycle = self.harness.cycle
+            aw_valid, w_valid = self._get("awvalid"), self._get("wvalid")
+            if aw_valid and self._get("awready"):
+                addresses.append((cycle, self._get("awaddr")))
+            if w_valid and self._get("wready"):
+                data.append((cycle, self._get("wdata")))
+            while addresses and data:
+                (aw_cycle, address), (w_cycle, value) = addresses.popleft(), data.popleft()
+                write = Write(max(aw_cycle, w_cycle), address, value)
+                self.writes.append(write)
+                if self.on_write is not None:
+                    self.on_write(write)
+
+            # idle channels: sleep until a valid rises
+            if not aw_valid and not w_valid:
+                await First(Edge(dut.s_axil_awvalid), Edge(dut.s_axil_wvalid))
+
+                # a valid driven at a falling edge is sampled in that cycle
+                await ReadOnly()
+                sampled = not int(dut.clk.value)

@@ -5,7 +5,8 @@ import cocotb
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
-from lgsmodel.model import LOAD_AFTER, LOAD_BEFORE, LOAD_INSIDE
+from lgsmodel.model import (ACTION_READ, LOAD_AFTER, LOAD_BEFORE, LOAD_CYCLES, LOAD_INSIDE,
+                            STAGE_CYCLES)
 from lgsmodel.parser import parse
 
 from . import dissect, regs
@@ -15,14 +16,12 @@ from .tm import tx_user_fields
 USER_FIELDS = ("egress_port", "queue", "drop", "mirror", "mirror_session", "ingress_port",
                "ts_ingress", "perr")
 
-# commit load and scrub read timing of the stage: the load keeps a stage busy for 258 cycles
-# from the cycle after its pulse, and a scrub slot reads the action copies 7 cycles after it
-# enters a stage, each stage taking 16 cycles
-LOAD_CYCLES = 258
-ACTION_READ = 7
-STAGE_CYCLES = 16
-# cycles of doubt on either side of a scrub read, wider by two per stage, so that a stage
-# or a hand-over one or two cycles longer than these figures is still placed correctly
+# cycles from the handshake of the fourth CMD_DATA write of an OpCommit that finds the engine
+# idle to the load pulse at the stages
+LOAD_DELAY = 5
+# A commit queued behind other descriptors has no stated load cycle, so its bounds come from
+# the commit's execution, the first new-epoch admission and the response. Its scrub reads are
+# placed with these cycles of doubt on either side, wider by two per stage.
 READ_DOUBT = 3
 
 
@@ -50,15 +49,17 @@ class Scoreboard:
     ahead of it were dropped at the port. A drop token runs the oldest waiting frame that the
     model also parses into a drop token, because tokens leave no trace at the egress.
 
-    A scrub slot during a commit waits until the first packet of the new epoch or the commit's
-    response bounds the load, and each stage's read of the action copies is then placed
-    before, inside or after the load. A read that the bounds cannot place counts as a
-    possible event. A scrub slot that leaves the parser before any commit still waits until
-    its last stage has read the action copies, because a commit pushed in the meantime can
-    start its load ahead of the reads of the later stages.
+    A scrub slot during a commit is placed against the commit's load pulse, which the write
+    monitor gives when the commit found the engine idle: each stage's read of the action
+    copies falls exactly before, inside or after the load. A queued commit is placed by
+    bounds instead (the first packet of the new epoch or the commit's response), and a read
+    that the bounds cannot place counts as a possible event. A scrub slot that leaves the
+    parser before any commit still waits until its last stage has read the action copies,
+    because a commit pushed in the meantime can start its load ahead of the reads of the
+    later stages.
     """
 
-    def __init__(self, harness, model, sources, sinks, monitor, scapy_check=True):
+    def __init__(self, harness, model, sources, sinks, monitor, writes=None, scapy_check=True):
         self.harness = harness
         self.model = model
         self.sinks = sinks
@@ -73,6 +74,12 @@ class Scoreboard:
         self.unresolved = {}
         self.tags = [{} for _ in range(4)]
         self.load = None
+        self.loads = []
+        self.placements = []
+        self.descriptors = 0
+        self.answers = 0
+        self.cmd_words = []
+        self.cmd_groups = 0
         self.wake_cycle = None
         self.eop_cycle = {}
         self.latency = []
@@ -95,12 +102,21 @@ class Scoreboard:
         execute = model.execute
 
         def execute_noting_commits(descriptors):
-            expects = execute(descriptors)
-            for expect in expects:
+            expects = []
+            for descriptor in descriptors:
+                load = self.load
+                expect = execute([descriptor])[0]
                 if expect.response.opcode == enc.OP_COMMIT and expect.response.status == enc.ST_OK:
                     expect.check = self._noting_answer(expect.check)
                 elif expect.response.status is None:
                     expect.check = self._settling(expect)
+                if self.load is not load:
+                    words = descriptor.words() if hasattr(descriptor, "words") else descriptor
+                    self.load["words"] = [word & 0xFFFFFFFF for word in words]
+                    self.load["ahead"] = self.descriptors
+                expect.check = self._counting(expect.check)
+                self.descriptors += 1
+                expects.append(expect)
             return expects
 
         model.execute = execute_noting_commits
@@ -109,6 +125,8 @@ class Scoreboard:
         for sink in sinks:
             sink.on_frame = self._frame
         monitor.on_slot = self._slot
+        if writes is not None:
+            writes.on_write = self._write
 
     def error(self, text):
         if len(self.errors) < 50:
@@ -144,7 +162,7 @@ class Scoreboard:
         slot = item.slot
         if slot.kind == SLOT_SCRUB:
             if self.model.load_pending():
-                return self._load_bounded()
+                return self._load_known()
             return settle or self.harness.cycle > self._last_read(slot)
         if slot.kind in FRAME_SLOTS and self.tag is not None and slot.kind != SLOT_DROP:
             return item.pkt_id is not None or item.unknown
@@ -159,16 +177,15 @@ class Scoreboard:
             elif slot.kind == SLOT_CTRL:
                 self._ctrl_slot(slot)
             else:
-                self.model.scrub_slot(slot.index, self._load_places(slot))
+                self.model.scrub_slot(slot.index, self._load_places(slot), slot.ts_pipe + 1)
 
         # a scrub slot held for its reads needs a wake-up, because no other event may come
         if self.pending and not flush:
             self._wake_for(self.pending[0])
 
     def _last_read(self, slot):
-        """Harness cycle after which no commit executed later can load under the slot's reads."""
-        last_stage = self.model.num_stages - 1
-        return slot.cycle + 1 + STAGE_CYCLES * last_stage + ACTION_READ + READ_DOUBT + 2 * last_stage + 2
+        """Cycle of the slot's last action read; a commit executed after it loads later."""
+        return slot.cycle + STAGE_CYCLES * (self.model.num_stages - 1) + ACTION_READ
 
     def _wake_for(self, item):
         """Run the queue again once a scrub slot at its front has passed its last read."""
@@ -259,7 +276,38 @@ class Scoreboard:
         """The model executed a commit, so its load starts no earlier than now."""
         stacked = self.load is not None and self.load["answered"] is None
         self.load = {"new_bit": epoch & 1, "issued": self.harness.cycle, "answered": None,
-                     "first_new": None, "stacked": stacked}
+                     "first_new": None, "stacked": stacked, "words": None, "ahead": None,
+                     "written": None, "pulse": None}
+        self.loads.append(self.load)
+
+    def _counting(self, check):
+        def counting(actual):
+            self.answers += 1
+            return check(actual)
+        return counting
+
+    def _write(self, write):
+        """Descriptor words at CMD_DATA, four to a descriptor; the fourth of a commit times its load."""
+        if write.address != regs.CMD_DATA:
+            return
+        self.cmd_words.append(write.data)
+        if len(self.cmd_words) < 4:
+            return
+        words, self.cmd_words = self.cmd_words, []
+        self.cmd_groups += 1
+        load = self.load
+        if load is None or load["written"] is not None or load["ahead"] is None:
+            return
+        if self.cmd_groups < load["ahead"] + 1:
+            return
+        load["written"] = write.cycle
+
+        # Only a commit that finds the engine idle has a stated load cycle. Descriptors that
+        # bypassed the model, or any not yet answered, may hold it in the command FIFO.
+        if (self.cmd_groups == load["ahead"] + 1 and words == load["words"]
+                and self.answers == load["ahead"]):
+            load["pulse"] = write.cycle + LOAD_DELAY
+        self._advance()
 
     def _settling(self, expect):
         """A control slot's response can be read while a scrub slot ahead of it still waits
@@ -293,21 +341,39 @@ class Scoreboard:
             load["first_new"] = slot.ts_ingress
             self._advance()
 
-    def _load_bounded(self):
+    def _load_known(self):
+        """The open load has a pulse cycle, or its commit is queued and bounded."""
         load = self.load
-        return load is None or load["first_new"] is not None or load["answered"] is not None
+        if load is None or load["pulse"] is not None or load["answered"] is not None:
+            return True
+        if load["written"] is None and load["ahead"] is not None:
+            return False
+        return load["first_new"] is not None
 
     def _load_places(self, slot):
         """Where each stage's read of the action copies falls against the open commit load.
 
-        In block cycles, the load pulse comes no earlier than the commit's execution, and its
-        258 busy cycles end before the first admission of the new epoch and before the
-        commit's response is read. The last admission of the old epoch bounds nothing, because
-        the parser may admit old-epoch frames while the stages load.
+        The stages are chained directly, so stage 0 takes the slot in the cycle in which the
+        monitor sees it at the parser output.
         """
         load = self.load
         if load is None or not self.model.load_pending():
             return None
+        if load["pulse"] is not None:
+            reads = [slot.cycle + STAGE_CYCLES * stage + ACTION_READ - load["pulse"]
+                     for stage in range(self.model.num_stages)]
+            self.placements.append((load["pulse"], slot.index, reads))
+            return self.model.scrub_places(slot.cycle, load["pulse"])
+        return self._bounded_places(slot, load)
+
+    def _bounded_places(self, slot, load):
+        """Places of the reads against a queued commit's load, in block cycles.
+
+        The load pulse comes no earlier than the commit's execution, and its 258 busy cycles
+        end before the first admission of the new epoch and before the commit's response is
+        read. The last admission of the old epoch bounds nothing, because the parser may admit
+        old-epoch frames while the stages load.
+        """
         if load["stacked"]:
             self.error(f"scrub slot {slot.index} during a commit pushed behind another unanswered "
                        "one, whose loads the scoreboard cannot place")
@@ -513,6 +579,10 @@ class Scoreboard:
         for tags in self.tags:
             tags.clear()
         self.load = None
+        self.descriptors = 0
+        self.answers = 0
+        self.cmd_words = []
+        self.cmd_groups = 0
         self.wake_cycle = None
         self.eop_cycle.clear()
         self.received = [0] * 4

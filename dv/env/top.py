@@ -1,6 +1,6 @@
 from lgsmodel.model import Model
 
-from .axil import Axil
+from .axil import Axil, WriteMonitor
 from .harness import Harness
 from .lgs import Lgs
 from .mac import MacSource
@@ -25,8 +25,9 @@ class Env:
         self.sources = [MacSource(dut, p, self.harness) for p in range(4)]
         self.sinks = [TmSink(dut, p, self.harness, seed=seed * 16 + p) for p in range(4)]
         self.monitor = SlotMonitor(dut, self.harness)
+        self.writes = WriteMonitor(dut, self.harness)
         self.scoreboard = Scoreboard(self.harness, self.model, self.sources, self.sinks,
-                                     self.monitor, scapy_check=scapy_check)
+                                     self.monitor, writes=self.writes, scapy_check=scapy_check)
 
     async def start(self):
         return await self.harness.start()
