@@ -10,6 +10,7 @@ from lgsmodel import phv as P
 from lgsmodel import stage as S
 from lgsmodel.crc import exact_index_pair, exact_way_indices
 from lgsmodel.exact import key_for_slots
+from lgsmodel.model import LOAD_CYCLES
 
 import setups
 from env import mac, regs
@@ -196,15 +197,15 @@ async def check_counts(e, stimulus, sbe, dbe):
 async def check_model_counts(e, stimulus):
     """ECC_SBE and ECC_DBE against the events of the model since the last clear.
 
-    A scrub read that may fall on either side of a commit load's edge is a possible event,
-    so the model gives a range, which is one value when no such read met a damaged word.
+    Every commit of these tests finds the engine idle, so the model must have placed every
+    scrub read and gives one value for each counter.
     """
     seen = await ecc_counts(e)
-    ranges = e.model.ecc.range()
-    want = tuple(low if low == high else (low, high) for low, high in ranges)
-    got = tuple(expected if low <= value <= high else value
-                for value, expected, (low, high) in zip(seen, want, ranges))
-    e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", want, got)
+    (sbe, sbe_high), (dbe, dbe_high) = e.model.ecc.range()
+    e.dut._log.info("%s: ECC_SBE, ECC_DBE %s, model %s", stimulus, seen, (sbe, dbe))
+    e.checks.expect(f"{stimulus}: events the model left open", (0, 0), (sbe_high - sbe, dbe_high - dbe))
+    e.checks.expect(f"{stimulus}: ECC_SBE, ECC_DBE against the model", (sbe, dbe), seen)
+    return seen
 
 
 def model_word(location):
@@ -1412,11 +1413,46 @@ async def scrub_interval_one_with_control(dut):
 
 # action copies while a commit loads a bank
 
+LOAD_EDGES = (0, 1, LOAD_CYCLES, LOAD_CYCLES + 1)
+
+
+async def timed_commit(e):
+    """Start a commit; return its task and the scoreboard's record of its load once the fourth
+    descriptor word has been written."""
+    count = len(e.scoreboard.loads)
+    task = cocotb.start_soon(e.lgs.commit())
+    for _ in range(2000):
+        if len(e.scoreboard.loads) > count and e.scoreboard.loads[-1]["written"] is not None:
+            return task, e.scoreboard.loads[-1]
+        await e.harness.cycles(1)
+    raise AssertionError("the commit's descriptor was not written")
+
+
+def load_report(e, load):
+    """Per stage, the scrub reads placed before, inside and after one load, and which of the
+    offsets 0, 1, 258 and 259 from the load pulse they met."""
+    stages = e.params["NUM_STAGES"]
+    places = [[0, 0, 0] for _ in range(stages)]
+    edges = [set() for _ in range(stages)]
+    for pulse, _, reads in e.scoreboard.placements:
+        if pulse != load["pulse"]:
+            continue
+        for stage, offset in enumerate(reads):
+            places[stage][0 if offset <= 0 else 1 if offset <= LOAD_CYCLES else 2] += 1
+            if offset in LOAD_EDGES:
+                edges[stage].add(offset)
+    e.dut._log.info("load: fourth CMD_DATA write in cycle %s, pulse %s; scrub reads before, inside, "
+                    "after by stage %s; edge offsets met %s", load["written"], load["pulse"], places,
+                    [sorted(hit) for hit in edges])
+    return [sorted(hit) for hit in edges]
+
 
 @cocotb.test()
 async def action_copies_during_commit(dut):
     """Damaged action copies while a commit loads a bank: packets use corrected words, the load
-    writes the shadow words corrected, and one further pass leaves no damaged copy."""
+    writes the shadow words corrected, and one further pass leaves no damaged copy. A third
+    commit meets single- and double-bit errors in every word with a scrub read in every cycle
+    of the load's edges."""
     e = await bring_up(dut, 52, [setups.lookup_program])
     rng = random.Random(52)
     maker = FrameMaker(52)
@@ -1454,7 +1490,8 @@ async def action_copies_during_commit(dut):
     cocotb.start_soon(traffic.run())
     await e.harness.cycles(100)
     await e.lgs.write(regs.SCRUB_INTERVAL, 2)
-    epoch = await e.lgs.commit()
+    task, load = await timed_commit(e)
+    epoch = await task
     await e.lgs.wait_commit_done()
     await e.lgs.write(regs.SCRUB_INTERVAL, 0)
     during = (await scrub_index(e) - start) % SCRUB_WRAP
@@ -1464,7 +1501,8 @@ async def action_copies_during_commit(dut):
     await e.harness.cycles(SETTLE)
     e.checks.expect("epoch after the commit", 2, epoch)
     dut._log.info("%d scrub slots while the commit ran, %d frames", during, traffic.sent)
-    dut._log.info("model ECC events around the load: %s", e.model.ecc.range())
+    e.checks.expect("commit with the engine idle: load cycle known", True, load["pulse"] is not None)
+    load_report(e, load)
     await check_model_counts(e, "scrub slots at interval 2 before, during and after a commit load")
 
     # the loaded bank holds every shadow word corrected
@@ -1500,6 +1538,61 @@ async def action_copies_during_commit(dut):
                     (after[0] - before[0], after[1] - before[1]))
     await check_model_counts(e, "commit load and a further pass")
     e.checks.expect("irq_o with single-bit errors only", 0, await irq_level(e))
+
+    # Errors in the shadow and the loaded bank of every word, double-bit ones in 24 words of
+    # each stage. Copy 1 serves the packets until the switch, so its words that they read
+    # stay clean.
+    e.backdoor.forget()
+    await clear_ecc(e)
+    width = e.backdoor.width(ACTION)
+    planted = []
+    for stage in range(2):
+        doubles = set(rng.sample(range(8, 256), 24))
+        for word in range(256):
+            if word in doubles:
+                kinds = {0: True, 2: word % 2 == 1}
+                if word % 3 == 0:
+                    kinds[1] = False
+            else:
+                kinds = {0: False, 2: False}
+                if word % 2 == 0 and word not in used:
+                    kinds[1] = False
+            planted += [((ACTION, stage, copy, word), dbe) for copy, dbe in kinds.items()]
+    for location, dbe in planted:
+        await plant(e, location, dbe=dbe, bit=rng.randrange(width))
+    doubles_planted = sum(dbe for _, dbe in planted)
+    dut._log.info("%d single-bit and %d double-bit errors planted in the action copies",
+                  len(planted) - doubles_planted, doubles_planted)
+
+    # A scrub slot in every cycle puts a read of each stage on both edges of the load.
+    # The scrubber stops once the last stage has read past the load, because the parser
+    # cannot drain for the switch while scrub slots take every cycle.
+    traffic = Traffic(e, frames, 53)
+    cocotb.start_soon(traffic.run())
+    await e.harness.cycles(100)
+    await e.lgs.write(regs.SCRUB_INTERVAL, 1)
+    await e.harness.cycles(40)
+    task, load = await timed_commit(e)
+    e.checks.expect("third commit with the engine idle: load cycle known", True, load["pulse"] is not None)
+    stop = (load["pulse"] or load["written"]) + LOAD_CYCLES + 16 * e.params["NUM_STAGES"] + 40
+    await e.harness.cycles(max(stop - e.harness.cycle, 1))
+    await e.lgs.write(regs.SCRUB_INTERVAL, 0)
+    epoch = await task
+    await e.lgs.wait_commit_done()
+    traffic.running = False
+    await e.scoreboard.drain()
+    await e.harness.cycles(SETTLE)
+    e.checks.expect("epoch after the third commit", 3, epoch)
+    dut._log.info("%d frames during the third commit", traffic.sent)
+    edges = load_report(e, load)
+    e.checks.expect("scrub reads on offsets 0, 1, 258 and 259 from the load pulse, by stage",
+                    [list(LOAD_EDGES)] * e.params["NUM_STAGES"], edges)
+    counts = await check_model_counts(e, "single- and double-bit errors in every action word, "
+                                         "commit at scrub interval 1")
+    e.checks.expect("third commit: both kinds of event counted", True, counts[0] > 0 and counts[1] > 0)
+
+    await restore_planted(e)
+    await clear_ecc(e)
     await send_and_drain(e, frames)
     await e.finish()
     e.checks.done()

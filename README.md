@@ -546,12 +546,20 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   miter, because eqy compares from any state and cannot take the input
   bound (M26) or the invariant of the unreset argument buffer (M28) that
   their equivalence rests on.
-- The model places a scrub read of an action copy against a commit load by
-  bounds taken from the commit's descriptor and the first new-epoch
-  admission, not from the cycle that the interface manual states (the stages
-  receive the load 5 cycles after the fourth `CMD_DATA` write), so near the
-  load edges it accepts a range of ECC counts (115 to 118 in
-  `tb_errors.action_copies_during_commit`, where the block counted 115).
+- The model places a scrub read of an action copy against a commit load
+  exactly when the commit finds the command engine idle. The load then
+  reaches the stages 5 cycles after the handshake of the commit's fourth
+  `CMD_DATA` write, which the testbench takes from a monitor of the AXI4-Lite
+  write channels. A commit queued behind other descriptors has no stated load
+  cycle, so its reads are still placed by bounds from the commit's execution,
+  the first new-epoch admission and the response, and near the load edges the
+  model accepts a range of ECC counts for it. No test of `tb_errors` queues a
+  commit, and each of them compares the counts exactly.
+- The model takes a packet that reads an action word in the two cycles after
+  the scrub read that corrected it (before the write-back of `t+9` has reached
+  the RAM) to report the error again. The read in `t+8` is seen to do so in
+  `tb_errors.action_copies_during_commit`. The read in the write-back cycle
+  itself is an assumption that no test has met yet.
 - Coverage builds compile a copy of cocotb's Verilator main that writes the
   coverage data before the final blocks run, because the final block of the
   separately verilated stage frees its model; the build stops if cocotb's
