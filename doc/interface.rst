@@ -818,7 +818,9 @@ slot is sent first. A scrub slot reads the same entries as packets and control
 slots in pipeline order, so a scrub write-back does not undo a write.
 
 The AXI4-Lite read and write channels are independent. When a read and a write
-are outstanding at the same time their order is free. Firmware must wait for
+are outstanding at the same time their order is free. The handshake of a write is the later of
+its address and data handshakes, and every cycle count in this manual that
+starts at a write handshake starts there. Firmware must wait for
 the write response of ``RSP_POP`` before it reads the next response.
 
 A counter clear by a register write and an event in the same cycle leave the

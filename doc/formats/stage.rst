@@ -435,7 +435,9 @@ Every stage executes every scrub slot at index ``meta.ctrl.index``.
   ``index % 256`` in ``t+7``. Every copy with a single-bit error is written
   back corrected in ``t+9`` through its own write port, so one scrub slot
   corrects all three copies of a word. A copy with a double-bit error is
-  reported and never written back.
+  reported and never written back. A packet read of the same copy and word
+  in ``t+8`` or ``t+9`` reads the stored word and reports its error again,
+  and a read from ``t+10`` reads the corrected word.
 * Both stateful arrays and ``lgs_cntmtr`` get ``CtrlScrub`` at ``t+10``.
 
 While a commit load is in progress, neither the shadow nor the bank being

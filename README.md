@@ -574,11 +574,11 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   the first new-epoch admission and the response, and near the load edges the
   model accepts a range of ECC counts for it. No test of `tb_errors` queues a
   commit, and each of them compares the counts exactly.
-- The model takes a packet that reads an action word in the two cycles after
-  the scrub read that corrected it (before the write-back of `t+9` has reached
-  the RAM) to report the error again. The read in `t+8` is seen to do so in
-  `tb_errors.action_copies_during_commit`. The read in the write-back cycle
-  itself is an assumption that no test has met yet.
+- A packet read of an action word in the write-back cycle of a scrub
+  correction of the same word, which the stage format document states reads
+  the stored word and reports its error again, has not been met by a test.
+  The read one cycle earlier is met in
+  `tb_errors.action_copies_during_commit`.
 - Coverage builds compile a copy of cocotb's Verilator main that writes the
   coverage data before the final blocks run, because the final block of the
   separately verilated stage frees its model; the build stops if cocotb's
