@@ -22,10 +22,9 @@ from tests.cases import basic_graph as graph
 
 LATENCY_LIMIT = 200
 INSERT_LIMIT = 64
-# commit pause: cycles beyond the longest parse in flight, and from the ts_pipe of the last
-# old-epoch slot to the ts_ingress of the first new-epoch frame
-PAUSE_HANDOVER = 2
-RESUME_AFTER_LAST_OUT = 3
+# commit pause: from the ts_pipe of the last old-epoch slot to the ts_ingress of the first
+# new-epoch frame while frames wait at the ports
+RESUME_AFTER_LAST_OUT = 1
 # AXI4-Lite writes of one descriptor, with margin, and the stages' copy of a commit, during
 # which the parser keeps admitting old-epoch frames
 COMMIT_WRITE_CYCLES = 24
@@ -418,8 +417,8 @@ async def latency_commit(dut):
 
     The pause runs from the ts_ingress of the last old-epoch frame to that of the first
     new-epoch frame. It may last the parse time (ts_pipe + 1 - ts_ingress) of the longest frame
-    in flight, a frame whose ts_pipe is not below the pause's start, plus 2 cycles, and the first
-    new-epoch frame is admitted at most 3 cycles after the ts_pipe of the last old-epoch slot.
+    in flight, a frame whose ts_pipe is not below the pause's start, and the first new-epoch
+    frame is admitted exactly one cycle after the ts_pipe of the last old-epoch slot.
     """
     e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program])
     use_tags(e)
@@ -470,10 +469,10 @@ async def latency_commit(dut):
     if last_old + offset - commit_cycle < COPY_CYCLES:
         failures.append(f"the last old-epoch frame was admitted {last_old + offset - commit_cycle} cycles after "
                         f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
-    if pause > longest + PAUSE_HANDOVER:
+    if pause > longest:
         failures.append(f"admission paused {pause} cycles at the commit, the longest frame in flight "
                         f"took {longest} cycles to parse")
-    if first_new > last_old_out + RESUME_AFTER_LAST_OUT:
+    if first_new != last_old_out + RESUME_AFTER_LAST_OUT:
         failures.append(f"the first new-epoch frame was admitted {first_new - last_old_out} cycles after the "
                         f"last old-epoch slot left the parser")
     assert not failures, "\n".join(failures)

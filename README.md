@@ -226,7 +226,7 @@ run on this landing's RTL; the budget cases gave the same figures there as on
 | the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 7650433, fails |
 | the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 196 cycles | `make targets` (`latency_budget_neighbour_paced`), 7650433 |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 38fefa4 + 9330541 |
-| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed one cycle after the last old-epoch slot, 255 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 213 cycles of latency | `make targets` (`latency_commit`), 38fefa4 + 9330541 |
+| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed exactly one cycle after the last old-epoch slot, 249 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 214 cycles of latency | `make targets` (`latency_commit`), 7650433 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
 
 Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
@@ -530,17 +530,12 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
 - A commit under full line rate adds its pause to the latency of the frames
   behind it until the traffic eases, because the parser admits at most one
   frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
-  2,128 of 3,200 frames took 201 to 213 cycles. The latency target is stated
+  2,134 of 3,200 frames took 201 to 214 cycles. The latency target is stated
   for steady traffic (design review DR17).
 - The limit of 16 frames being parsed per port holds one port of frames of
   16 steps or more below its line rate even when the other ports are idle
   (about 0.21 frames per cycle with the earlier limit of 12; not measured at
   16).
-- `tb_targets.latency_commit` checks the commit pause with two cycles of
-  slack over the rule of the interface manual (a pause of at most the parse
-  time of the longest frame in flight) and the resume within three cycles
-  instead of one. The figures it logged meet the exact rule, and the parse
-  unit case `test_commit_beside_budget_frames` checks the exact rule.
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
   `tb_targets.latency_bank_wait`, but that case, with good frames only, also
