@@ -417,18 +417,21 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Nine leaves finished layout and met every target, and their netlists left
-reset with known outputs in Icarus. The others were not run or did not
+Thirteen leaves finished layout and met every target, and their netlists
+left reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
-declared. `lgs_port_in`, `lgs_deparse_l4`, `lgs_deparse_gap`,
-`lgs_parse_step` and `lgs_parse_policy` were laid out on this landing's RTL
-(7650433); the other four on revision 51674c0,
-whose RTL of these leaves this landing leaves unchanged (they do not take
-the commit record, whose new bit is the only change to the files they
-compile). Figures from `syn/layout_report.py`, reset check from
-`dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
+declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
+`lgs_deparse_ipv4` were laid out on revision 51674c0, whose RTL of these
+leaves this landing leaves unchanged (they do not take the commit record,
+whose new bit is the only change to the files they compile), and the others
+on this landing's RTL (7650433). Figures from `syn/layout_report.py`, reset
+check from `dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
 `lgs_deparse_gap` converged in five and four passes, from 5,574 and 3,608
-violations after the first, and of `lgs_port_in` in five from 4,461.
+violations after the first, and of `lgs_port_in` in five from 4,461. The
+first runs of `lgs_deparse_cfg` and `_build` were killed by the kernel's
+out-of-memory killer in detailed routing (8.1 and 7.7 GB) while other runs
+shared the machine, and their second runs went on from global routing, so
+their times count from there.
 
 | Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
 |---|---|---|---|---|---|---|---|---|---|
@@ -441,21 +444,28 @@ violations after the first, and of `lgs_port_in` in five from 4,461.
 | `lgs_deparse_gap` | full size | 20,633 | 3,914 | 0.44 | +630.9 / 0 | +18.4 | 0 | 19,378 of 19,378 | met, 4,147 s and 7.8 GB |
 | `lgs_parse_step` | full size | 7,508 | 848 | 0.48 | +65.2 / 0 | +39.6 | 0 | 7,547 of 7,547 | met, 1,657 s and 2.6 GB |
 | `lgs_parse_policy` | full size | 12,733 | 1,476 | 0.42 | +507.3 / 0 | +38.4 | 0 | 12,158 of 12,158 | met, 3,400 s and 4.2 GB |
-| `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
 | `lgs_parse_run` | full size | 21,664 | 2,309 | 0.44 | +138.3 / 0 | +20.6 | 0 | 22,872 of 22,872 | met, 6,577 s and 6.7 GB |
+| `lgs_deparse_csum` | full size, pins on M4 to M7 | 20,070 | 3,706 | 0.46 | +249.6 / 0 | +19.2 | 0 | 20,809 of 20,809 | met, 2,669 s and 8.05 GB |
+| `lgs_deparse_cfg` | full size | 30,256 | 3,759 | 0.48 | +348.1 / 0 | +36.6 | 0 | 29,000 of 29,000 | met, 1,797 s and 8.93 GB from global routing |
+| `lgs_deparse_build` | full size, 16% utilization, pins on M4 to M7 | 19,245 | 2,644 | 0.20 | +30.6 / 0 | +21.7 | 0 | 19,864 of 19,864 | met, 1,472 s and 9.90 GB from global routing |
+| `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
-| `lgs_deparse_csum` | full size, 28% utilization, 51674c0 | | | | | | | | stopped in detailed routing (9,733 violations after the first pass) to free memory |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
-The deparser leaves `_build` (6%), `_pack_low` (8,712 pins) and `_csum`
-(28%) need more pin layers rather than a larger die to stay within the
-machine's memory, and `lgs_deparse_lane` holds its own RAMs around the black
-box of `lgs_deparse_beat`, whose boundary model the layout target does not
-make.
+The detailed router of this flow version needed 7 to 10 GB for the leaves
+of 20,000 to 30,000 cells here, so no more than two layouts can run beside
+each other on this machine. `lgs_deparse_lane` holds its own RAMs around the
+black box of `lgs_deparse_beat`, whose boundary model the layout target does
+not make, so it is not a leaf of `make pnr`.
 
-The reset check passed on the nine laid-out netlists (`lgs_tcam` with 2
+The reset check passed on the thirteen laid-out netlists (`lgs_deparse_cfg`
+with 1 control output and 2 outputs set by reset, `lgs_deparse_build` with 4
+control outputs and 2,771 output bits fed by unreset state or RAM data,
+`lgs_deparse_csum` with 1 control output and 2,120 such bits,
+`lgs_parse_run` with 1 output set by reset and 1 known after a flush,
+`lgs_tcam` with 2
 control outputs checked and 40 output bits fed by unreset state or RAM data,
 `lgs_port_in` with 7 control outputs checked and 1,050 bits counted,
 `lgs_deparse_gap` with `valid_o` known from the first cycle of reset,
