@@ -486,23 +486,16 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: nine of the
-  leaves finished layout and met every target (`lgs_port_in`,
-  `lgs_deparse_l4`, `lgs_deparse_gap`, `lgs_parse_step` and
-  `lgs_parse_policy` on this RTL, `lgs_xbar_crc`,
-  `lgs_tcam` at 16 entries, `lgs_deparse_region` and `lgs_deparse_ipv4` on
-  51674c0), and the others were not run on this RTL (see Layout; `lgs_salu`
-  at depth 256 needs about 9 GB in detailed routing and must run alone on
-  this machine, and `lgs_deparse_build`, `_pack_low`, `_csum` and
-  `lgs_parse_ctx` need pins on more layers to stay within its memory).
-  `LEAVES` of `syn/Makefile` names all 34 leaves, so a complete `make pnr`
-  needs many hours of layout. The top-level gate-level check ran with the
-  netlists of `lgs_port_in` and `lgs_xbar_crc` only.
-  `make synth` has not
-  run on this RTL for the parse engine, `lgs_parse`, `lgs_action`,
-  `lgs_stage`, `lgs_deparse_beat`, `_lane`, `lgs_deparse` and `lgs_top`, and
-  some stage and deparser units have figures from 51674c0 only (see
-  Synthesis).
+- Release 1.0 is not declared. `make pnr` has not passed: thirteen of the
+  34 leaves finished layout and met every target (see Layout), and the
+  others were not run on this RTL or did not finish. `lgs_action_slot` was
+  killed by the out-of-memory killer at 16 GB in detailed routing with 21
+  violations left, `lgs_salu` at depth 256 at 9.4 GB, and `lgs_xbar_slice`
+  left global-route overflow at 40% utilization. A full `make pnr` on this
+  machine takes many hours, with at most two layouts side by side. The
+  top-level gate-level check ran with the netlists of `lgs_port_in` and
+  `lgs_xbar_crc` only. `lgs_parse` misses the clock in `make synth` (see
+  below).
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
   `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
   `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
