@@ -199,33 +199,25 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 Each figure names the make target that measured it and the revision of the
-RTL it ran on. The `make targets` runs of this landing were made on the merge
-of revisions 38fefa4 (eight contexts per engine) and 9330541 (the commit
-sequence and the window fetch bound), whose RTL differs from this landing's
-only in `lgs_parse_extract`, where the address pairs outside the checksum role
-are cleared one cycle later for timing; the parser unit tests pass on both.
-The eight-stage latency and the 64-byte line rate were also run on a44fea3,
-the RTL of this landing, with the same figures. The rows marked 7650433 were
-run on this landing's RTL; the budget cases gave the same figures there as on
-38fefa4 + 9330541. The row marked c3dcca5 was not run again on this RTL.
+RTL it ran on. Every row was measured on this landing's RTL (7650433).
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), c3dcca5 |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, a44fea3 (this landing's RTL) and 38fefa4 + 9330541 |
+| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), 7650433 |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, 7650433 |
 | EOP accepted to first egress beat, 1 stage | reported | 60 to 63 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s1]`), 7650433 |
 | EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, 7650433 |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, a44fea3 and 38fefa4 + 9330541 |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, 7650433 |
 | the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops | `make targets`, 7650433 |
-| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 38fefa4 + 9330541 |
+| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 7650433 |
 | the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,050 cycles (0.995 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s12]`), 7650433 |
 | 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), 7650433 |
 | 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 7650433 |
 | 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,766 of 8,980 good frames out, 1,351 frames (1,214 of them good) dropped for buffer space, 0.668 of the offered good rate (0.580 with six contexts per engine on a2d2138); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 7650433, fails |
-| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 193 cycles | `make targets` (`latency_eight_step_three_ports`), 38fefa4 + 9330541 |
+| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 193 cycles | `make targets` (`latency_eight_step_three_ports`), 7650433 |
 | the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 7650433, fails |
 | the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 196 cycles | `make targets` (`latency_budget_neighbour_paced`), 7650433 |
-| jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 38fefa4 + 9330541 |
+| jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 7650433 |
 | frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed exactly one cycle after the last old-epoch slot, 249 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 214 cycles of latency | `make targets` (`latency_commit`), 7650433 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
 
