@@ -84,20 +84,28 @@ be run one at a time.
 
 `.ci/run` was measured on two cores (`taskset -c 0,1`, every other process
 of the machine kept on its other six cores by process tree) with an empty
-HOME, on a clean clone of revision 7059456, whose RTL and tests differ from
-this landing only in the model's and testbench's ECC timing of commit loads
-and the cases that use it (`tb_errors`), and otherwise in the documents.
-`CI_JOBS=2` was set, the job count that `.ci/run` picks on two cores with 12 GB
-or more available. It passed its 7 targets in 3,252 s (54 minutes) of wall
-time, with 6,269 s of processor time and a peak resident memory of 8.4 GB
-summed over its processes. By target (wall, processor): test-top 1,986 s and
-2,978 s (51 items passed), test-units 2,778 s and 1,346 s (113 items
-passed), mutants 800 s and 1,159 s (30 drawn rows, 10 regression rows, 3
-proofs), formal 501 s and 399 s (28 proofs), lint 1,951 s and 187 s, elab
-1,843 s and 198 s, coverage 4 s. The machine's other cores ran layouts and
-builds at the same time. `make coverage` on this run: lines 98.7% (1,247 of
-1,264 points), branches 99.4% (1,572 of 1,582) and 88 of 88 cover points,
-with the exclusions of `dv/coverage/exclusions.txt`.
+HOME, on a clean clone of revision 84b9698, whose tree differs from this
+landing only in the documents and in `syn/`. With 23 GB available it chose
+2 jobs. It passed its 7 targets in 4,035 s (67 minutes) of wall time, with
+7,945 s of processor time and a peak resident memory of 8.7 GB summed over
+its processes. By target (wall, processor): test-top 3,476 s and 3,974 s (51
+items passed), test-units 4,032 s and 1,591 s (117 items passed), mutants
+1,230 s and 1,455 s (30 drawn rows, 10 regression rows, 3 proofs), formal
+547 s and 491 s (28 proofs), lint 1,918 s and 212 s, elab 1,716 s and 219 s,
+coverage 3 s. The other six cores ran a layout and eight-stage simulations
+at the same time, and processor times grow with that load: the same
+measurement on revision 7059456, whose tests differ only in the ECC cases of
+`tb_errors`, took 3,252 s and 6,269 s of processor time beside a lighter
+load. `make coverage` on this run: lines 98.7% (1,247 of 1,264 points),
+branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
+exclusions of `dv/coverage/exclusions.txt`.
+
+On eight cores with nothing else running, `.ci/run` passed on a clean clone
+of revision 64aaa7a (the same tests and RTL) in 1,026 s (17 minutes), with
+6,808 s of processor time and a peak of 14.6 GB, choosing 5 jobs from the
+22 GB available. By target (wall, processor): test-top 1,024 s and 3,436 s,
+test-units 412 s and 1,344 s, mutants 596 s and 1,264 s, formal 219 s and
+414 s, lint 176 s and 160 s, elab 369 s and 188 s, coverage 2 s.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
@@ -221,17 +229,13 @@ RTL it ran on. Every row was measured on this landing's RTL (7650433).
 | frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed exactly one cycle after the last old-epoch slot, 249 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 214 cycles of latency | `make targets` (`latency_commit`), 7650433 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
 
-Of the eight-stage runs of the end-to-end tests, 8 of 19 ran and passed on
-a2d2138 (`header_stacks`, `exact_and_tcam`, `register_back_to_back`,
-`counter_clear_between_packets`, `commit_in_flight`, `malformed_mixed`,
-`tm_backpressure` and `ecmp_program`), and `commit_with_packets_in_stages`
-passed on 38fefa4 + 9330541 (the first new-epoch packet entered the stages 16
-cycles after the last old-epoch one, against 128 cycles to cross them). The
-range ends at the small sizes (`range_ends[top_small]`: 400 packets, exact
-hits, a hit on the last TCAM entry, a register at the last index, `BAD_INDEX`
-and `BAD_STAGE` answered) passed on 7650433. The eight-stage
-`scrub_every_ram` and `sim_speed`, the large-size range ends and the
-exact-table stash drain were not run on this RTL.
+The eight-stage runs of all 19 end-to-end tests passed on this RTL
+(7650433), with the eight-stage `scrub_every_ram`, `sim_speed` (188 cycles
+per second under traffic) and the exact-table stash drain (1,320 inserts at
+depth 256, each answered within 60 cycles). The range ends at the small sizes
+(`range_ends[top_small]`: 400 packets, exact hits, a hit on the last TCAM
+entry, a register at the last index, `BAD_INDEX` and `BAD_STAGE` answered)
+passed on 7650433.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
