@@ -413,7 +413,7 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Thirteen leaves finished layout and met every target, and their netlists
+Fourteen leaves finished layout and met every target, and their netlists
 left reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
 declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
@@ -444,19 +444,22 @@ their times count from there.
 | `lgs_deparse_csum` | full size, pins on M4 to M7 | 20,070 | 3,706 | 0.46 | +249.6 / 0 | +19.2 | 0 | 20,809 of 20,809 | met, 2,669 s and 8.05 GB |
 | `lgs_deparse_cfg` | full size | 30,256 | 3,759 | 0.48 | +348.1 / 0 | +36.6 | 0 | 29,000 of 29,000 | met, 1,797 s and 8.93 GB from global routing |
 | `lgs_deparse_build` | full size, 16% utilization, pins on M4 to M7 | 19,245 | 2,644 | 0.20 | +30.6 / 0 | +21.7 | 0 | 19,864 of 19,864 | met, 1,472 s and 9.90 GB from global routing |
+| `lgs_deparse_ipsum` | full size, pins on M4 to M7 | 25,046 | 4,220 | 0.43 | +380.3 / 0 | +23.3 | 0 | 25,652 of 25,652 | met, 2,903 s and 11.0 GB |
 | `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
-The detailed router of this flow version needed 7 to 10 GB for the leaves
+The detailed router of this flow version needed 7 to 11 GB for the leaves
 of 20,000 to 30,000 cells here, so no more than two layouts can run beside
 each other on this machine. `lgs_deparse_lane` holds its own RAMs around the
 black box of `lgs_deparse_beat`, whose boundary model the layout target does
 not make, so it is not a leaf of `make pnr`.
 
-The reset check passed on the thirteen laid-out netlists (`lgs_deparse_cfg`
+The reset check passed on the fourteen laid-out netlists (`lgs_deparse_ipsum`
+with 1 control output and 2,120 output bits fed by unreset state or RAM data,
+`lgs_deparse_cfg`
 with 1 control output and 2 outputs set by reset, `lgs_deparse_build` with 4
 control outputs and 2,771 output bits fed by unreset state or RAM data,
 `lgs_deparse_csum` with 1 control output and 2,120 such bits,
@@ -482,7 +485,7 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: thirteen of the
+- Release 1.0 is not declared. `make pnr` has not passed: fourteen of the
   34 leaves finished layout and met every target (see Layout), and the
   others were not run on this RTL or did not finish. `lgs_action_slot` was
   killed by the out-of-memory killer at 16 GB in detailed routing with 21
