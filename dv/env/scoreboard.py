@@ -5,9 +5,9 @@ import cocotb
 from cocotb.triggers import FallingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
-from lgsmodel.model import (ACTION_READ, LOAD_AFTER, LOAD_BEFORE, LOAD_CYCLES, LOAD_INSIDE,
-                            STAGE_CYCLES)
+from lgsmodel.model import LOAD_AFTER, LOAD_BEFORE, LOAD_CYCLES, LOAD_INSIDE
 from lgsmodel.parser import parse
+from lgsmodel.stage import ACTION_READ, STAGE_CYCLES
 
 from . import dissect, regs
 from .monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_DROP, SLOT_SCRUB
@@ -185,7 +185,7 @@ class Scoreboard:
 
     def _last_read(self, slot):
         """Cycle of the slot's last action read; a commit executed after it loads later."""
-        return slot.cycle + STAGE_CYCLES * (self.model.num_stages - 1) + ACTION_READ
+        return self.model.stages[-1].action_read(slot.cycle)
 
     def _wake_for(self, item):
         """Run the queue again once a scrub slot at its front has passed its last read."""
@@ -360,8 +360,7 @@ class Scoreboard:
         if load is None or not self.model.load_pending():
             return None
         if load["pulse"] is not None:
-            reads = [slot.cycle + STAGE_CYCLES * stage + ACTION_READ - load["pulse"]
-                     for stage in range(self.model.num_stages)]
+            reads = [st.action_read(slot.cycle) - load["pulse"] for st in self.model.stages]
             self.placements.append((load["pulse"], slot.index, reads))
             return self.model.scrub_places(slot.cycle, load["pulse"])
         return self._bounded_places(slot, load)

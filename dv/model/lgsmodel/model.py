@@ -13,7 +13,7 @@ from .parser import GLOBAL_RESET, ParserConfig, parse
 from . import stage as S
 from .deparser import NUM_TX_DROP
 from .ingress import NUM_RX_DROP, RX_BUF_FULL
-from .stage import ACTION_READ, STAGE_CYCLES, Stage, StageConfig
+from .stage import Stage, StageConfig
 
 EPOCH_MASK = 0xFFFF
 
@@ -422,8 +422,7 @@ class Model:
     def scrub_places(self, cycle, pulse):
         """Where each stage's action read falls against a load pulse, for a scrub slot that
         stage 0 takes in `cycle`; the stages are chained directly."""
-        return [load_place(cycle + STAGE_CYCLES * number + ACTION_READ, pulse)
-                for number in range(self.num_stages)]
+        return [load_place(st.action_read(cycle), pulse) for st in self.stages]
 
     def scrub_slot(self, index, load=None, cycle=None):
         """A scrub slot at its place in the pipeline order, leaving the parser in `cycle`.
