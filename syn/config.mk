@@ -93,7 +93,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # memory grows with the die area, so a large die is a poor way to gain pin
 # positions.
 FOUR_PIN_LAYER_LEAVES = lgs_action_slot lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
-  lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high lgs_stage_out
+  lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
+  lgs_deparse_beat lgs_stage_out
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -108,7 +109,8 @@ UTILIZATION_lgs_action_slot = 30
 # slice at 40% with pins on M4 to M7 left global-route overflow after 29
 # extra iterations. The high byte packer asked 615 um of perimeter at 40%
 # with its 6,408 pins, against 330 um. The IPv4 checksum leaf has 4,296 pins
-# against 4,136 positions on M4 and M5 at 40%.
+# against 4,136 positions on M4 and M5 at 40%, the egress beat leaf 4,660
+# against 2,932.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
 UTILIZATION_lgs_stage_out = 22
