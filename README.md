@@ -235,7 +235,8 @@ per second under traffic) and the exact-table stash drain (1,320 inserts at
 depth 256, each answered within 60 cycles). The range ends at the small sizes
 (`range_ends[top_small]`: 400 packets, exact hits, a hit on the last TCAM
 entry, a register at the last index, `BAD_INDEX` and `BAD_STAGE` answered)
-passed on 7650433.
+and at the large sizes (`range_ends[top_large]`, twelve stages, exact depth
+4,096, 256 TCAM entries, stateful depth 16,384) passed on 7650433.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
