@@ -482,7 +482,9 @@ flops, holds only flops with reset, inputs and constants; bits fed by
 unreset state or RAM data are counted, not checked. The top-level check
 (`dv/gl/top_check.py`) passed on this RTL: `tb_e2e.ecmp_program` (300
 packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
-(all four ports) and `lgs_xbar_crc` in place of their RTL.
+(all four ports) and `lgs_xbar_crc` in place of their RTL, and in a second
+run with those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum` (the
+outer instance, whose parameters the layout takes; the inner one stays RTL).
 
 ## Known issues
 
@@ -493,8 +495,8 @@ packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
   violations left, `lgs_salu` at depth 256 at 9.4 GB, and `lgs_xbar_slice`
   left global-route overflow at 40% utilization. A full `make pnr` on this
   machine takes many hours, with at most two layouts side by side. The
-  top-level gate-level check ran with the netlists of `lgs_port_in` and
-  `lgs_xbar_crc` only. `lgs_parse` misses the clock in `make synth` (see
+  top-level gate-level check ran with the netlists of `lgs_port_in`,
+  `lgs_xbar_crc` and four deparser leaves only. `lgs_parse` misses the clock in `make synth` (see
   below).
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
   `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
