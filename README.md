@@ -394,7 +394,8 @@ bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 except where the pins need a longer die perimeter than 40% leaves them. Pins
 go on M4 and M5, and on the leaves with the most pins also on M6 and M7
 (`lgs_action_slot`, `lgs_xbar_slice`, `lgs_parse_ctx`, `lgs_deparse_build`,
-`_csum`, `_pack_low`, `_pack_high` and `lgs_stage_out`), which holds 1.75
+`_csum`, `_ipsum`, `_pack_low`, `_pack_high`, `_beat` and `lgs_stage_out`),
+which holds 1.75
 times as many pins on the same perimeter. The utilization is lowered to 30%
 for `lgs_action_slot`, `lgs_deparse_pack_low` and `_pack_high`, 25% for
 `lgs_deparse_ipv4` and `lgs_xbar_slice`, 22% for `lgs_stage_out` and 16% for
