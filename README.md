@@ -451,6 +451,7 @@ their times count from there.
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
+| `lgs_stage_out` | full size, 22% utilization, pins on M4 to M7 | | | | | | | | stopped in the second pass of detailed routing at 12.5 GB, with 20,449 violations after the first, to leave memory to another layout |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
 The detailed router of this flow version needed 7 to 11 GB for the leaves
