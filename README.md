@@ -85,7 +85,10 @@ be run one at a time.
 `.ci/run` was measured on two cores (`taskset -c 0,1`, every other process
 of the machine kept on its other six cores by process tree) with an empty
 HOME, on a clean clone of revision 84b9698, whose tree differs from this
-landing only in the documents and in `syn/`. With 23 GB available it chose
+landing in the documents, in `syn/` and in one refactor of the model and the
+scoreboard (a stage's action read cycle computed in one place), after which
+the model self-tests and the `tb_errors`, `tb_cmds` and `tb_regs` top-level
+cases were run again and passed. With 23 GB available it chose
 2 jobs. It passed its 7 targets in 4,035 s (67 minutes) of wall time, with
 7,945 s of processor time and a peak resident memory of 8.7 GB summed over
 its processes. By target (wall, processor): test-top 3,476 s and 3,974 s (51
@@ -101,7 +104,8 @@ branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
 exclusions of `dv/coverage/exclusions.txt`.
 
 On eight cores with nothing else running, `.ci/run` passed on a clean clone
-of revision 64aaa7a (the same tests and RTL) in 1,026 s (17 minutes), with
+of revision 64aaa7a (the same RTL, and the same tests but for that
+refactor) in 1,026 s (17 minutes), with
 6,808 s of processor time and a peak of 14.6 GB, choosing 5 jobs from the
 22 GB available. By target (wall, processor): test-top 1,024 s and 3,436 s,
 test-units 412 s and 1,344 s, mutants 596 s and 1,264 s, formal 219 s and
