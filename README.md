@@ -419,8 +419,8 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Fourteen leaves finished layout and met every target, and their netlists
-left reset with known outputs in Icarus. The others were not run or did not
+Fifteen leaves finished layout and met every target, and the netlists of
+fourteen of them left reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
 declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
 `lgs_deparse_ipv4` were laid out on revision 51674c0, whose RTL of these
@@ -451,6 +451,7 @@ their times count from there.
 | `lgs_deparse_cfg` | full size | 30,256 | 3,759 | 0.48 | +348.1 / 0 | +36.6 | 0 | 29,000 of 29,000 | met, 1,797 s and 8.93 GB from global routing |
 | `lgs_deparse_build` | full size, 16% utilization, pins on M4 to M7 | 19,245 | 2,644 | 0.20 | +30.6 / 0 | +21.7 | 0 | 19,864 of 19,864 | met, 1,472 s and 9.90 GB from global routing |
 | `lgs_deparse_ipsum` | full size, pins on M4 to M7 | 25,046 | 4,220 | 0.43 | +380.3 / 0 | +23.3 | 0 | 25,652 of 25,652 | met, 2,903 s and 11.0 GB |
+| `lgs_deparse_beat` | full size, pins on M4 to M7 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 3,296 s and 8.32 GB; the reset check fails (see below) |
 | `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
@@ -464,7 +465,13 @@ each other on this machine. `lgs_deparse_lane` holds its own RAMs around the
 black box of `lgs_deparse_beat`, whose boundary model the layout target does
 not make, so it is not a leaf of `make pnr`.
 
-The reset check passed on the fourteen laid-out netlists (`lgs_deparse_ipsum`
+The reset check fails on the netlist of `lgs_deparse_beat`: its one output,
+`data_o`, is a data register without reset that loads only when the lane
+sends a beat, and the check, which flushes a leaf without control outputs
+with known inputs that send nothing, sees it unknown (1,085 of 1,100 samples).
+`lgs_deparse_lane` qualifies it with `tx_tvalid_o` from its own reset flop,
+but the check cannot tell such a qualified data output from a control one.
+The reset check passed on the other fourteen laid-out netlists (`lgs_deparse_ipsum`
 with 1 control output and 2,120 output bits fed by unreset state or RAM data,
 `lgs_deparse_cfg`
 with 1 control output and 2 outputs set by reset, `lgs_deparse_build` with 4
@@ -494,8 +501,10 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: fourteen of the
-  34 leaves finished layout and met every target (see Layout), and the
+- Release 1.0 is not declared. `make pnr` has not passed: fifteen of the
+  34 leaves finished layout and met every target (see Layout), the reset
+  check fails on one of them (`lgs_deparse_beat`, a data output without
+  reset that the check's flush never loads), and the
   others were not run on this RTL or did not finish. `lgs_action_slot` was
   killed by the out-of-memory killer at 16 GB in detailed routing with 21
   violations left, `lgs_salu` at depth 256 at 9.4 GB, and `lgs_xbar_slice`
