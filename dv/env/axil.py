@@ -163,7 +163,6 @@ class WriteMonitor:
     def __init__(self, dut, harness):
         self.dut = dut
         self.harness = harness
-        self.writes = []
         self.on_write = None
         cocotb.start_soon(self._run())
 
@@ -193,7 +192,6 @@ class WriteMonitor:
             while addresses and data:
                 (aw_cycle, address), (w_cycle, value) = addresses.popleft(), data.popleft()
                 write = Write(max(aw_cycle, w_cycle), address, value)
-                self.writes.append(write)
                 if self.on_write is not None:
                     self.on_write(write)
 

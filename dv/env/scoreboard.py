@@ -7,7 +7,6 @@ from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel.model import LOAD_AFTER, LOAD_BEFORE, LOAD_CYCLES, LOAD_INSIDE
 from lgsmodel.parser import parse
-from lgsmodel.stage import ACTION_READ, STAGE_CYCLES
 
 from . import dissect, regs
 from .monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_DROP, SLOT_SCRUB
@@ -385,8 +384,8 @@ class Scoreboard:
             ends.append(load["answered"] - offset)
         latest = min(ends) - LOAD_CYCLES if ends else None
         places = []
-        for stage in range(self.model.num_stages):
-            read = slot.ts_pipe + 1 + STAGE_CYCLES * stage + ACTION_READ
+        for stage, st in enumerate(self.model.stages):
+            read = st.action_read(slot.ts_pipe + 1)
             first, last = read - READ_DOUBT, read + READ_DOUBT + 2 * stage
             where = set()
             if latest is None or first <= latest:
