@@ -192,6 +192,8 @@ module lgs_parse_ctx
   // step view
   always_comb begin
     view_o.ready     = ready_q;
+    view_o.port      = admit_q.port;
+    view_o.seq       = admit_q.seq;
     view_o.limit     = limit_q;
     view_o.frame_len = admit_q.len;
   end

@@ -17,6 +17,17 @@ package lgs_parse_pkg;
   localparam int unsigned LocalCountW = $clog2(CtxPerEngine + 1);
   localparam int unsigned LoadW = $clog2(EngineLoadMax + 1);
   localparam int unsigned SeqW = 8;
+
+  // reorder store, one per port, addressed by the low bits of the sequence number
+  localparam int unsigned ReorderDepth = 64;
+  localparam int unsigned ReorderAddrW = $clog2(ReorderDepth);
+  localparam int unsigned InFlightW = $clog2(ReorderDepth + 1);
+
+  // step slots of all engines and the share of one port
+  localparam int unsigned NumStepSlots = NumEngines * StepSlots;
+  localparam int unsigned PortStepShare = NumStepSlots / NumPorts;
+  localparam int unsigned SlotCountW = $clog2(NumStepSlots + 1);
+  localparam int unsigned EngineSlotW = $clog2(StepSlots + 1);
   localparam int unsigned CreditW = $clog2(LaneCreditsMax + 1);
 
   // window and positions
@@ -176,6 +187,21 @@ package lgs_parse_pkg;
     lgs_phv_t              phv;
   } lgs_parse_result_t;
 
+  // finished frame that an engine offers to the reorder store of its port
+  typedef struct packed {
+    logic             valid;
+    logic [PortW-1:0] port;
+    logic [SeqW-1:0]  seq;
+  } lgs_parse_offer_t;
+
+  // access of one reorder store in the next cycle: a write from an engine or a release read
+  typedef struct packed {
+    logic                    req;
+    logic                    we;
+    logic [ReorderAddrW-1:0] addr;
+    logic [EngineW-1:0]      engine;
+  } lgs_parse_store_op_t;
+
   // entry fields that act on a step, as read out of the tcam for one engine
   typedef struct packed {
     logic [1:0]                                la_used;
@@ -207,6 +233,8 @@ package lgs_parse_pkg;
   // static context registers that the step datapath reads
   typedef struct packed {
     logic                 ready;
+    logic [PortW-1:0]     port;
+    logic [SeqW-1:0]      seq;
     logic [CursorW-1:0]   limit;
     logic [FrameLenW-1:0] frame_len;
   } lgs_parse_ctx_view_t;
