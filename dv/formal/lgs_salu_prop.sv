@@ -8,6 +8,7 @@ module lgs_salu_prop
     input logic              clk_i,
     input logic              rst_ni,
     input logic [StageW-1:0] stage_i,
+    input logic              array_i,
 
     input lgs_cfg_wr_t cfg_i,
     input lgs_commit_t commit_i,
@@ -34,12 +35,12 @@ module lgs_salu_prop
   logic                         init_done;
 
   lgs_salu #(
-      .ARRAY(0),
       .DEPTH(DEPTH)
   ) u_salu (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .stage_i      (stage_i),
+      .array_i      (array_i),
       .cfg_i        (cfg_i),
       .commit_i     (commit_i),
       .commit_busy_o(commit_busy),

@@ -4,13 +4,13 @@ module lgs_salu
   import lgs_pkg::*;
   import lgs_salu_pkg::*;
 #(
-    parameter  int unsigned ARRAY  = 0,
     parameter  int unsigned DEPTH  = SaluDepthDefault,
     localparam int unsigned IndexW = $clog2(DEPTH)
 ) (
     input logic              clk_i,
     input logic              rst_ni,
     input logic [StageW-1:0] stage_i,
+    input logic              array_i,
 
     // chunks arrive in order, so last is not needed, and epoch switches are the user's
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,7 +39,9 @@ module lgs_salu
     output logic         init_done_o
 );
 
-  localparam lgs_ecc_unit_e EccUnit = (ARRAY == 0) ? EccSalu0 : EccSalu1;
+  lgs_ecc_unit_e ecc_unit;
+
+  assign ecc_unit = array_i ? EccSalu1 : EccSalu0;
 
   typedef struct packed {
     logic                      valid;
@@ -64,7 +66,7 @@ module lgs_salu
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign cfg_hit = cfg_i.valid && (cfg_i.target == CfgSaluProgram) &&
-                   (cfg_i.stage == stage_i) && (cfg_i.index[SaluProgW] == ARRAY[0]);
+                   (cfg_i.stage == stage_i) && (cfg_i.index[SaluProgW] == array_i);
   assign cfg_prog = cfg_i.index[SaluProgW-1:0];
 
   always_comb begin
@@ -273,7 +275,7 @@ module lgs_salu
       ctl_status_q    <= s2_old.dbe ? StEccError : StOk;
       ecc_evt_q.valid <= s2_q.valid && (s2_old.sbe || s2_old.dbe);
       ecc_evt_q.dbe   <= s2_old.dbe;
-      ecc_evt_q.unit  <= EccUnit;
+      ecc_evt_q.unit  <= ecc_unit;
       ecc_evt_q.index <= 16'(s2_q.index);
     end
   end
@@ -324,7 +326,6 @@ module lgs_salu
 `endif
 
   `LGS_ASSERT_INIT(DepthRange_A, DEPTH >= 256 && DEPTH <= 16384 && (DEPTH & (DEPTH - 1)) == 0)
-  `LGS_ASSERT_INIT(ArrayRange_A, ARRAY <= 1)
   `LGS_ASSERT_NEVER(ReqCtlExclusive_A, req_valid_i && ctl_valid_i, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ReqBeforeInit_A, (req_valid_i || ctl_valid_i) && !init_done_q, clk_i, !rst_ni)
   `LGS_ASSERT(CtlOpKnown_A, ctl_valid_i |-> ctl_op_i inside {CtrlRegRead, CtrlRegWrite, CtrlScrub},
@@ -345,5 +346,6 @@ module lgs_salu
   `LGS_COVER(DbeForwarded_C, s2_q.pkt && s2_near_q && s3_q.dbe, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(OutValidKnown_A, out_valid_o, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(CtlValidKnown_A, ctl_rvalid_o, clk_i, !rst_ni)
+  `LGS_ASSERT_KNOWN(ArrayKnown_A, array_i, clk_i, !rst_ni)
 
 endmodule

@@ -356,12 +356,12 @@ module lgs_stage
           request_meta.ctrl.array == 1'(a));
 
     lgs_salu #(
-        .ARRAY(a),
         .DEPTH(SALU_DEPTH)
     ) u_salu (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .stage_i      (stage_i),
+        .array_i      (1'(a)),
         .cfg_i        (cfg_i),
         .commit_i     (commit_i),
         .commit_busy_o(salu_busy[a]),

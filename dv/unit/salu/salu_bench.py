@@ -99,6 +99,7 @@ class SaluBench:
     def _idle(self):
         dut = self.dut
         dut.stage_i.value = self.stage
+        dut.array_i.value = self.array
         dut.cfg_i.value = 0
         dut.commit_i.value = 0
         dut.req_valid_i.value = 0

@@ -25,7 +25,7 @@ def test_salu(depth, array, monkeypatch):
         extra_sources=SOURCES,
         test_module="tb_salu",
         test_dir=HERE,
-        build_name=f"salu_{depth}_{array}",
-        parameters={"DEPTH": depth, "ARRAY": array},
+        build_name=f"salu_{depth}",
+        parameters={"DEPTH": depth},
         private=True,
     )
