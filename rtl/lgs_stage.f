@@ -30,6 +30,7 @@ rtl/stage/lgs_action_copy.sv
 rtl/stage/lgs_action_mem.sv
 rtl/stage/lgs_action_pick.sv
 rtl/stage/lgs_action_slot.sv
+rtl/stage/lgs_action_group.sv
 rtl/stage/lgs_action_merge.sv
 rtl/stage/lgs_action_alu.sv
 rtl/stage/lgs_action.sv

@@ -22,7 +22,7 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_window lgs_parse_run \
   lgs_parse_extract lgs_parse_place \
   lgs_parse_engine lgs_parse_store lgs_parse_policy lgs_parse_tcam lgs_parse \
-  lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam lgs_action_slot lgs_action_copy \
+  lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
   lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out lgs_stage lgs_top
 
 # every leaf, laid out by make pnr
@@ -32,7 +32,7 @@ LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
   lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_beat \
   lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_window lgs_parse_run \
   lgs_parse_extract lgs_parse_place lgs_parse_store lgs_parse_policy \
-  lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_slot lgs_action_copy \
+  lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
   lgs_salu lgs_cntmtr lgs_stage_out
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
@@ -88,7 +88,7 @@ LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
 NETLIST = $(LAYOUT_WORK)/results/asap7/$(1)/base/6_final.v
 
 # laid-out leaves that the two-stage top-level build holds at the same size
-GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice lgs_action_slot \
+GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice lgs_action_group \
   lgs_deparse_cfg lgs_deparse_build lgs_deparse_ipsum lgs_deparse_csum,$(LEAVES))
 
 # Every leaf is laid out and every check run before the result is given, so

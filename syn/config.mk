@@ -52,7 +52,7 @@ CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_
   lgs_parse_window lgs_parse_run lgs_parse_extract lgs_parse_place
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
-CHILDREN_lgs_action = lgs_action_slot lgs_action_mem
+CHILDREN_lgs_action = lgs_action_group lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
   lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum \
   lgs_deparse_gap lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_lane
@@ -92,25 +92,20 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
 # positions.
-FOUR_PIN_LAYER_LEAVES = lgs_action_slot lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
+FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
   lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
   lgs_deparse_beat lgs_stage_out
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
-# Utilization by leaf. The action slot has 3,784 pins on 1,106 um2 of cells,
-# and at 40% its die perimeter (218 um) holds 2,212 pin positions on M4 and M5.
-# With M6 and M7 as well, 30% gives 4,470 positions. At the 10% of M4 and M5
-# alone the router had passed 6.2 GB at 40% of its first pass.
-UTILIZATION_lgs_action_slot = 30
-# Leaves whose pins need a longer perimeter than 40% leaves them, from the
-# perimeter that pin placement asks for, with some margin. The parse context
-# store has 10,550 pins, 3,992 positions on M4 and M5 at 40%. The crossbar
-# slice at 40% with pins on M4 to M7 left global-route overflow after 29
-# extra iterations. The high byte packer asked 615 um of perimeter at 40%
-# with its 6,408 pins, against 330 um. The IPv4 checksum leaf has 4,296 pins
-# against 4,136 positions on M4 and M5 at 40%, the egress beat leaf 4,660
-# against 2,932.
+# Utilization by leaf. Leaves whose pins need a longer perimeter than 40%
+# leaves them, from the perimeter that pin placement asks for, with some
+# margin. The parse context store has 10,550 pins, 3,992 positions on M4 and
+# M5 at 40%. The crossbar slice at 40% with pins on M4 to M7 left global-route
+# overflow after 29 extra iterations. The high byte packer asked 615 um of
+# perimeter at 40% with its 6,408 pins, against 330 um. The IPv4 checksum leaf
+# has 4,296 pins against 4,136 positions on M4 and M5 at 40%, the egress beat
+# leaf 4,660 against 2,932.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
 UTILIZATION_lgs_stage_out = 22

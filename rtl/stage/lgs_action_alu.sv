@@ -16,24 +16,30 @@ module lgs_action_alu
     output lgs_phv_t                        phv_o
 );
 
-  // operation slots
+  // The slots are laid out in groups that take the PHV in once, because a leaf
+  // of a single slot is bound by the pins of its PHV input.
+  localparam int unsigned GroupSlots = 4;
+  localparam int unsigned Groups = NumOps / GroupSlots;
+
   logic        [NumOps-1:0]       slot_write;
   lgs_cnt_id_t [NumOps-1:0]       slot_dst;
   logic        [NumOps-1:0][31:0] slot_value;
 
-  for (genvar k = 0; k < NumOps; k++) begin : g_slot
-    lgs_action_slot u_slot (
+  for (genvar g = 0; g < Groups; g++) begin : g_group
+    lgs_action_group #(
+        .SLOTS(GroupSlots)
+    ) u_group (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .valid_i      (valid_i),
-        .op_i         (ops_i[k]),
+        .ops_i        (ops_i[g*GroupSlots+:GroupSlots]),
         .phv_i        (phv_i),
         .action_data_i(action_data_i),
         .hash0_i      (hash0_i),
         .hash1_i      (hash1_i),
-        .write_o      (slot_write[k]),
-        .dst_o        (slot_dst[k]),
-        .value_o      (slot_value[k])
+        .write_o      (slot_write[g*GroupSlots+:GroupSlots]),
+        .dst_o        (slot_dst[g*GroupSlots+:GroupSlots]),
+        .value_o      (slot_value[g*GroupSlots+:GroupSlots])
     );
   end
 
@@ -137,6 +143,7 @@ module lgs_action_alu
     );
   end
 
+  `LGS_ASSERT_INIT(GroupsCover_A, Groups * GroupSlots == NumOps)
   `LGS_ASSERT_INIT(SlicesCover_A,
                    SlicesB * CountB == NumB && SlicesH * CountH == NumH && SlicesW * CountW == NumW)
   `LGS_ASSERT_KNOWN(WriteKnown_A, write_q, clk_i, !rst_ni)

@@ -15,6 +15,7 @@ def test_action_alu():
                        STAGE_RTL / "lgs_action_pkg.sv",
                        STAGE_RTL / "lgs_action_pick.sv",
                        STAGE_RTL / "lgs_action_slot.sv",
+                       STAGE_RTL / "lgs_action_group.sv",
                        STAGE_RTL / "lgs_action_merge.sv",
                        STAGE_RTL / "lgs_action_alu.sv",
                        HERE / "lgs_action_alu.vlt"],
