@@ -10,12 +10,24 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
 BUILD = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "gl"
 MACROS = Path(__file__).resolve().parent / "lgs_gl_macros.v"
 
 # handshake qualifiers and events; an event's valid is its top bit
 CONTROL = re.compile(r"valid|ready|allow|done|busy|hit|write")
 EVENT = re.compile(r"_evt_o$")
+
+# Data outputs without reset that a valid qualifies, by leaf: (output, valid, reason). A
+# valid written parent.port belongs to the parent, which this check cannot simulate, so
+# those bits are counted as data fed by unreset state and left unchecked.
+QUALIFIED = {
+    "lgs_deparse_beat": [
+        ("data_o", "lgs_deparse_lane.tx_tvalid_o",
+         "the parent sends data_o as tx_tdata_o, qualified by tx_tvalid_o from its own "
+         "reset flop"),
+    ],
+}
 RESET_CYCLES = 8
 FLUSH_CYCLES = 16
 LIBRARIES = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz",
@@ -217,35 +229,86 @@ def read_ports(netlist):
     return modules[0], ports
 
 
-def checks(ports, unreset):
-    """(label, expression, first cycle) of every check, and the output bits left out.
-    Control outputs are checked from the first cycle of reset, the other output bits
-    that reset alone sets from the first cycle after it. A leaf without control
-    outputs also has every output checked after a flush with known inputs."""
+def qualified_outputs(module, ports):
+    """Rows of QUALIFIED for the module, each (output, valid, parent, reason), after
+    checking that every port they name exists. Raises ValueError on a stale row."""
+    outputs = {name for direction, name, _ in ports if direction == "output"}
+    rows = []
+    for data, valid, reason in QUALIFIED.get(module, []):
+        if data not in outputs:
+            raise ValueError(f"qualified output {data} is not an output of the netlist")
+        parent, _, port = valid.rpartition(".")
+        if not parent:
+            if port not in outputs:
+                raise ValueError(f"valid {port} of {data} is not an output of the netlist")
+            rows.append((data, port, None, reason))
+            continue
+        sources = [path for path in RTL.rglob(f"{parent}.sv")
+                   if re.search(rf"^module\s+{parent}\b", path.read_text(), re.M)]
+        if len(sources) != 1:
+            raise ValueError(f"no RTL of {parent}, the parent named for {data}")
+        text = re.sub(r"//[^\n]*", "", sources[0].read_text())
+        header = re.search(rf"^module\s+{parent}\b.*?^\);", text, re.M | re.S)
+        if not header or not re.search(rf"^\s*output\b[^;]*?\b{port}\s*,?\s*$",
+                                       header.group(0), re.M):
+            raise ValueError(f"{parent} has no output {port}")
+        instances = re.findall(rf"^\s*{module}\b(?:\s*#\s*\(.*?\))?\s+\w+\s*\((.*?)\);",
+                               text, re.M | re.S)
+        if not any(re.search(rf"\.{data}\s*\(", body) for body in instances):
+            raise ValueError(f"{parent} does not connect {data} of {module}")
+        rows.append((data, port, parent, reason))
+    return rows
+
+
+def checks(ports, unreset, qualified):
+    """(label, failing condition, first cycle) of every check, and counts of the output
+    bits left out. Control outputs are checked from the first cycle of reset, the other
+    output bits that reset alone sets from the first cycle after it. An unreset bit of a
+    qualified output is checked while its valid is high when the valid is the leaf's own,
+    and counted otherwise. A leaf without control outputs also has every output that is
+    not qualified checked after a flush with known inputs."""
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    control, defined, left = [], [], 0
+    qualifier = {data: (valid, parent) for data, valid, parent, _ in qualified}
+    own_valids = {valid for valid, parent in qualifier.values() if parent is None}
+
+    def unknown(expression):
+        return f"^{expression} === 1'bx"
+
+    def masked(name, width, kept):
+        if len(kept) == width:
+            return name
+        mask = "".join("1" if bit in kept else "0" for bit in reversed(range(width)))
+        return f"({name} & {width}'b{mask})"
+
+    control, defined, gated = [], [], []
+    left, parent_bits = 0, {}
     for name, width in outputs:
         bits = [f"{name}[{bit}]" if width > 1 else name for bit in range(width)]
         covered = set()
-        if EVENT.search(name):
-            control.append((name, f"{name}[{width - 1}]", 1 - RESET_CYCLES))
+        data = name in qualifier
+        if not data and EVENT.search(name):
+            control.append((name, unknown(f"{name}[{width - 1}]"), 1 - RESET_CYCLES))
             covered.add(width - 1)
-        elif CONTROL.search(name):
-            control.append((name, name, 1 - RESET_CYCLES))
+        elif not data and (CONTROL.search(name) or name in own_valids):
+            control.append((name, unknown(name), 1 - RESET_CYCLES))
             covered.update(range(width))
         clean = [bit for bit in range(width) if bits[bit] not in unreset and bit not in covered]
-        left += sum(1 for bit in range(width) if bits[bit] in unreset and bit not in covered)
-        if not clean:
+        dirty = [bit for bit in range(width) if bits[bit] in unreset and bit not in covered]
+        if clean:
+            defined.append((name, unknown(masked(name, width, clean)), 1))
+        if data and dirty and qualifier[name][1] is None:
+            valid = qualifier[name][0]
+            gated.append((f"{name} while {valid}",
+                          f"{valid} === 1'b1 && {unknown(masked(name, width, dirty))}", 1))
             continue
-        if len(clean) == width:
-            defined.append((name, name, 1))
-        else:
-            mask = "".join("1" if bit in clean else "0" for bit in reversed(range(width)))
-            defined.append((name, f"({name} & {width}'b{mask})", 1))
+        if data:
+            parent_bits[name] = len(dirty)
+        left += len(dirty)
     flushed = []
     if not control:
-        flushed = [(name, name, FLUSH_CYCLES) for name, _ in outputs]
-    return control, defined, flushed, left
+        flushed = [(name, unknown(name), FLUSH_CYCLES) for name, _ in outputs
+                   if name not in qualifier]
+    return control, defined, gated, flushed, left, parent_bits
 
 
 def testbench(module, ports, checked, cycles):
@@ -272,9 +335,9 @@ def testbench(module, ports, checked, cycles):
     ]
     lines += [f"        {name} = {width}'d0;" for name, width in inputs]
     lines.append("      end")
-    for label, expression, first in checked:
+    for label, condition, first in checked:
         lines += [
-            f"      if (cycle >= {first} && ^{expression} === 1'bx) begin",
+            f"      if (cycle >= {first} && ({condition})) begin",
             f'        if (fails < 20) $display("unknown %s in cycle %0d", "{label}", cycle);',
             "        fails = fails + 1;",
             "      end",
@@ -298,9 +361,13 @@ def check(netlist, library, cycles):
         unreset = unreset_outputs(netlist, library)
     except ValueError as error:
         return module, False, f"netlist not read: {error}"
-    control, defined, flushed, left = checks(ports, unreset)
-    checked = control + defined + flushed
-    if not checked:
+    try:
+        qualified = qualified_outputs(module, ports)
+    except ValueError as error:
+        return module, False, f"stale row of QUALIFIED: {error}"
+    control, defined, gated, flushed, left, parent_bits = checks(ports, unreset, qualified)
+    checked = control + defined + gated + flushed
+    if not checked and not qualified:
         return module, False, "no output to check"
     work = BUILD / module
     work.mkdir(parents=True, exist_ok=True)
@@ -319,10 +386,16 @@ def check(netlist, library, cycles):
     unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
     text = (f"{len(control)} control outputs, {len(defined)} other outputs with bits set by "
             f"reset alone")
+    if gated:
+        text += f", {len(gated)} data outputs checked while their valid is high"
     if flushed:
         text += f", {len(flushed)} outputs after a flush with known inputs"
     text += (f", {summary.group(2)} unknown samples in {cycles} cycles after reset; "
              f"{left} output bits hold unreset state or RAM data in their fan-in")
+    for data, valid, parent, reason in qualified:
+        if parent:
+            text += (f"; {parent_bits[data]} of them are {data}, data qualified by {valid} of "
+                     f"the parent {parent} and not checked, because {reason}")
     if unknown:
         text += "; first: " + ", ".join(unknown[:3])
     return module, int(summary.group(2)) == 0, text
