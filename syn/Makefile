@@ -87,9 +87,8 @@ LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFI
   WORK_HOME=$(LAYOUT_WORK) UNIT=$(UNIT) LAYOUT=1 NUM_CORES=$(NUM_CORES)
 NETLIST = $(LAYOUT_WORK)/results/asap7/$(1)/base/6_final.v
 
-# laid-out leaves that the two-stage top-level build holds at the same size
-GL_TOP_LEAVES ?= $(filter lgs_xbar_crc lgs_port_in lgs_cntmtr lgs_xbar_slice lgs_action_group \
-  lgs_deparse_cfg lgs_deparse_build lgs_deparse_ipsum lgs_deparse_csum,$(LEAVES))
+# the top-level check takes every leaf and lists those its build does not hold at their size
+GL_TOP_LEAVES ?= $(LEAVES)
 
 # Every leaf is laid out and every check run before the result is given, so
 # that one failure does not hide the others.

@@ -20,6 +20,19 @@ LIBRARIES = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz",
              "OA_RVT_SS_nldm_211120.lib.gz", "SEQ_RVT_SS_nldm_220123.lib",
              "SIMPLE_RVT_SS_nldm_211120.lib.gz"]
 
+# Leaves that a build does not hold at their layout parameters, with the reason. Their
+# netlists are still compiled in, and the check fails if an instance takes one after all.
+LEFT_OUT = {
+    "top_s2": {
+        "lgs_ctrl_host": "laid out at the parameters of the eight-stage default build, "
+                         "and the two-stage build has two stages and other array sizes",
+        "lgs_ctrl_engine": "laid out at the parameters of the eight-stage default build, "
+                           "and the two-stage build has two stages and other array sizes",
+        "lgs_tcam": "laid out at 16 entries, and the two-stage build has 128",
+        "lgs_salu": "laid out at depth 256, and the two-stage build has depth 1,024",
+    },
+}
+
 
 def cell_models(work):
     """Verilog of the standard cells from their Liberty functions, since Verilator takes no UDPs."""
@@ -104,16 +117,23 @@ def main():
     parser.add_argument("--testcase", default="ecmp_program")
     args = parser.parse_args()
 
-    replaced = {}
+    replaced, absent = {}, []
     for netlist in args.netlists:
+        if not netlist.is_file():
+            print(f"{netlist}: missing")
+            absent.append(netlist)
+            continue
         modules = re.findall(r"^module\s+(\w+)", netlist.read_text(), re.M)
         if len(modules) != 1:
             sys.exit(f"{netlist}: expected one module, found {len(modules)}")
         replaced[modules[0]] = netlist.resolve()
+    if not replaced:
+        sys.exit("no netlist to check")
     rtl = sim.read_filelist("lgs_top.f")
     missing = set(replaced) - {source.stem for source in rtl}
     if missing:
         sys.exit(f"not in the top-level build: {', '.join(sorted(missing))}")
+    left_out = LEFT_OUT.get(args.build, {})
     sources = [source for source in rtl if source.stem not in replaced]
     build_name = f"gl_{args.build}"
     models = cell_models(sim.BUILD / build_name)
@@ -124,12 +144,17 @@ def main():
     wrapped = []
     for module, netlist in replaced.items():
         files, whole = wrap(module, netlist, rtl_of[module], work)
+        if whole and module in left_out:
+            sys.exit(f"{module}: listed as left out, but without parameters every instance "
+                     f"takes its netlist")
         sources += files
         if not whole:
             wrapped.append(module)
     sources += [models, MACROS, TB_PUBLIC, TB]
-    print(f"{args.test}.{args.testcase} on {args.build} with netlists of "
-          f"{', '.join(sorted(replaced))}")
+    taken = sorted(module for module in replaced if module not in left_out)
+    print(f"{args.test}.{args.testcase} on {args.build} with netlists of {', '.join(taken)}")
+    for module in sorted(set(replaced) & set(left_out)):
+        print(f"{module}: left out, {left_out[module]}")
 
     plusargs = [f"+{key}={value}" for key, value in BUILDS[args.build].items()]
     sim.run(toplevel="lgs_tb", filelists=[], test_module=args.test,
@@ -139,11 +164,16 @@ def main():
 
     # a leaf laid out at other parameters than the build's is left as RTL, which must not pass
     instances = used.read_text().splitlines() if used.exists() else []
+    failed = [f"{netlist}: missing" for netlist in absent]
     for module in wrapped:
         count = sum(1 for line in instances if line.split()[0] == module)
         print(f"{module}: netlist in {count} instances, RTL in the others")
-        if count == 0:
-            sys.exit(f"{module}: no instance of the build has the parameters of its layout")
+        if module in left_out and count:
+            failed.append(f"{module}: listed as left out, but {count} instances take its netlist")
+        elif module not in left_out and count == 0:
+            failed.append(f"{module}: no instance of the build has the parameters of its layout")
+    if failed:
+        sys.exit("\n".join(failed))
     print("pass")
 
 
