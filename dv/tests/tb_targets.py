@@ -410,6 +410,158 @@ async def latency_eight_step_three_ports(dut):
     assert not failures, "\n".join(failures)
 
 
+# one budget frame in 200 on port 3, and eight-step frames on ports 0 to 2 that go on after
+# port 3 ends, so that every frame of port 3 leaves while the other ports are at line rate
+SPARSE_BUDGET_SPACING = 200
+SPARSE_BUDGET_FRAMES = 8
+NEIGHBOUR_TAIL = 200
+LAG_SPAN = 40
+LAG_SETTLE = 10
+WARM_UP = 20
+
+# A long frame's loss is read from the lag of its port's frames before and after it, and its
+# cost from its parse time against the median parse of the port's other frames. Any one frame
+# may stand off from those medians by the step-slot wait (8 cycles) and the store line (10
+# cycles) of the latency budget, so the two may differ by that much per long frame.
+STEP_SLOT_WAIT = 8
+STORE_LINE = 10
+LOSS_TOLERANCE_SLOTS = (STEP_SLOT_WAIT + STORE_LINE) / LINE_RATE_CYCLES
+
+
+def median(values):
+    values = sorted(values)
+    return values[len(values) // 2]
+
+
+@cocotb.test()
+async def line_rate_sparse_budget(dut):
+    """One budget-exhausting frame in 200 on port 3 among three-step frames, and eight-step
+    frames on ports 0 to 2, all 64 bytes at line rate.
+
+    While a long frame is parsed at the head of port 3, the port releases nothing, and at
+    full load the slots it misses are not given back. The loss of port 3 is measured from the
+    lag of its frames (release at the parser output minus accepted EOP) and must match a
+    quarter of the long frame's extra parse cycles, in slots. Only the first long frame finds
+    the port without a backlog. The later ones start while older frames of the port still
+    wait, which hides part of their parse, so for them the stated cost is an upper bound. The
+    eight-step frames of ports 0 to 2 must stay within 200 cycles.
+    """
+    e = Env(dut, 400000, seed=35)
+    await e.start()
+    await setups.load(e.lgs, budget_graph, 0)
+    for program in (setups.lookup_program, setups.busy_program):
+        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 1
+    await e.lgs.wait_commit_done()
+    use_tags(e)
+    rng = random.Random(35)
+    maker = FrameMaker(35)
+    config = e.model.config.parser(1)
+
+    # traffic
+    templates = []
+    for _ in range(16):
+        frame = maker.make("ipv4_udp", payload=b"")
+        templates.append(frame + maker.rng.randbytes(64 - len(frame)))
+    short_steps = {parse(config, frame, 3).steps for frame in templates}
+    assert len(short_steps) == 1, f"port 3 frames take {sorted(short_steps)} steps"
+    count = SPARSE_BUDGET_SPACING * SPARSE_BUDGET_FRAMES
+    long_frames = [SPARSE_BUDGET_SPACING // 2 + SPARSE_BUDGET_SPACING * k for k in range(SPARSE_BUDGET_FRAMES)]
+    for i in range(count + NEIGHBOUR_TAIL):
+        for port in range(3):
+            frame = tagged(eight_step_frame(rng), i)
+            result = parse(config, frame, port)
+            assert (result.steps, result.perr) == (8, P.PERR_NONE), f"frame takes {result.steps} steps"
+            e.sources[port].send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
+        if i < count:
+            frame = budget_frame(rng) if i in long_frames else rng.choice(templates)
+            e.sources[3].send(mac.good(tagged(frame, i)), gap=LINE_RATE_CYCLES - 2)
+    e.harness.extend(100000)
+    await e.scoreboard.drain()
+    await e.scoreboard.settle_buffer_drops(e.lgs)
+    e.scoreboard.check_accounting()
+    rx, perr, tx = await e.scoreboard.check_counters(e.lgs)
+    e.scoreboard.check_sinks()
+    failures = list(e.scoreboard.errors[:10])
+
+    # eight-step latency of ports 0 to 2
+    lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
+    for lane in range(3):
+        if len(lanes[lane]) != count + NEIGHBOUR_TAIL:
+            failures.append(f"lane {lane}: {len(lanes[lane])} of {count + NEIGHBOUR_TAIL} eight-step frames measured")
+        elif max(lanes[lane]) > LATENCY_LIMIT:
+            over = sum(1 for v in lanes[lane] if v > LATENCY_LIMIT)
+            failures.append(f"lane {lane}: {over} frames over {LATENCY_LIMIT} cycles, at most {max(lanes[lane])}")
+    order_errors = [0] * 4
+    for sink in e.sinks:
+        stamps = [f.user["ts_ingress"] for f in sink.frames]
+        order_errors[sink.lane] = sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31)
+    if any(order_errors):
+        failures.append(f"frames out of port order: {order_errors}")
+    buffer_drops = [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)]
+    if any(buffer_drops):
+        failures.append(f"frames dropped for buffer space, per port {buffer_drops}")
+    if perr[P.PERR_BUDGET] != len(long_frames):
+        failures.append(f"{perr[P.PERR_BUDGET]} budget errors for {len(long_frames)} budget frames")
+    if len(e.sinks[3].frames) != count - len(long_frames):
+        failures.append(f"lane 3: {len(e.sinks[3].frames)} of {count - len(long_frames)} good frames out")
+
+    # port 3, frame by frame: accepted EOP, release at the parser output, parse time
+    eops = e.sources[3].eop_cycles
+    slots = [slot for slot in e.monitor.slots if slot.port == 3 and slot.kind in FRAME_SLOTS]
+    kinds = [P.SLOT_DROP if i in long_frames else P.SLOT_PKT for i in range(count)]
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "budget_spacing": SPARSE_BUDGET_SPACING,
+              "port3_frames": count, "port3_short_steps": short_steps.pop(), "neighbour_frames": count + NEIGHBOUR_TAIL,
+              "buffer_drops_per_port": buffer_drops, "budget_errors": perr[P.PERR_BUDGET], "tx_drops": sum(tx.values()),
+              "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values},
+              "tolerance_slots_per_long_frame": LOSS_TOLERANCE_SLOTS}
+    if len(eops) != count or [slot.kind for slot in slots] != kinds:
+        failures.append(f"port 3: {len(eops)} EOPs and {len(slots)} slots for {count} frames, or slots out of "
+                        "their kinds, so the loss cannot be measured")
+        dut._log.info("sparse budget frames at line rate: %s", result)
+        record_result(f"line_rate_sparse_budget_{result['stages']}_stages", result)
+        assert not failures, "\n".join(failures)
+    last_neighbour_eop = min(e.sources[port].eop_cycles[-1] for port in range(3))
+    if slots[-1].cycle >= last_neighbour_eop:
+        failures.append(f"port 3 released its last frame in cycle {slots[-1].cycle}, after the other ports "
+                        f"stopped in cycle {last_neighbour_eop}, so part of its backlog drained without load")
+
+    lag = [slot.cycle - eop for slot, eop in zip(slots, eops)]
+    parse_cycles = [slot.ts_pipe + 1 - slot.ts_ingress for slot in slots]
+    reference = median(parse_cycles[WARM_UP:long_frames[0]])
+    events = []
+    for i in long_frames:
+        before = median(lag[i - LAG_SPAN:i])
+        after = median(lag[i + LAG_SETTLE:i + LAG_SETTLE + LAG_SPAN])
+        events.append({"frame": i, "parse_cycles": parse_cycles[i], "extra_parse_cycles": parse_cycles[i] - reference,
+                       "stated_cost_slots": round((parse_cycles[i] - reference) / LINE_RATE_CYCLES, 2),
+                       "loss_slots": round((after - before) / LINE_RATE_CYCLES, 2)})
+    loss = (median(lag[-LAG_SPAN:]) - median(lag[WARM_UP:long_frames[0]])) / LINE_RATE_CYCLES
+    cost = round(sum(event["stated_cost_slots"] for event in events), 2)
+    window = slots[-1].cycle - slots[0].cycle + 1
+    egress = [(f.sof_cycle, f.eop_cycle) for f in e.sinks[3].frames]
+    result.update({
+        "reference_parse_cycles": reference, "long_frames": events,
+        "lag_cycles": {"before_first_long": median(lag[WARM_UP:long_frames[0]]), "end": median(lag[-LAG_SPAN:])},
+        "loss_slots": loss, "stated_cost_slots": cost,
+        "offered_per_cycle": round(count / (eops[-1] - eops[0] + LINE_RATE_CYCLES), 4),
+        "delivered_per_cycle": round(count / window, 4),
+        "egress_good_per_cycle": round(len(egress) / (egress[-1][1] - egress[0][0] + 1), 4) if egress else None})
+    dut._log.info("sparse budget frames at line rate: %s", result)
+    record_result(f"line_rate_sparse_budget_{result['stages']}_stages", result)
+
+    # loss against the stated cost
+    first = events[0]
+    if abs(first["loss_slots"] - first["stated_cost_slots"]) > LOSS_TOLERANCE_SLOTS:
+        failures.append(f"the first long frame cost port 3 {first['loss_slots']} slots, a quarter of its "
+                        f"{first['extra_parse_cycles']} extra parse cycles is {first['stated_cost_slots']} "
+                        f"(tolerance {LOSS_TOLERANCE_SLOTS})")
+    if loss > cost + LOSS_TOLERANCE_SLOTS * len(events):
+        failures.append(f"port 3 lost {loss} slots over {len(events)} long frames, above the stated cost of "
+                        f"{cost} and its tolerance of {LOSS_TOLERANCE_SLOTS * len(events)}")
+    assert not failures, "\n".join(failures)
+
+
 @cocotb.test()
 async def latency_commit(dut):
     """A commit under line-rate traffic on four ports: no frame is lost, admission goes on
