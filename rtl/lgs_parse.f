@@ -14,7 +14,10 @@ rtl/parse/lgs_parse_ctx.sv
 rtl/parse/lgs_parse_window.sv
 rtl/parse/lgs_parse_run.sv
 rtl/parse/lgs_parse_extract.sv
+rtl/parse/lgs_parse_finish.sv
 rtl/parse/lgs_parse_engine.sv
+rtl/parse/lgs_parse_order.sv
+rtl/parse/lgs_parse_reorder.sv
 rtl/parse/lgs_parse_arbiter.sv
 rtl/parse/lgs_parse_csum.sv
 rtl/parse/lgs_parse.sv
