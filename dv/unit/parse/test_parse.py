@@ -16,6 +16,7 @@ def test_parse(module):
             HERE / "lgs_parse_tb.sv",
             HERE.parents[1] / "formal" / "lgs_parse_arbiter_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_credit_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_order_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
         ],
         test_module=module,
