@@ -1,5 +1,6 @@
 """Run every property proof of this folder and fail unless all of them pass."""
 
+import argparse
 import os
 import shutil
 import signal
@@ -66,8 +67,17 @@ def prove(script, task=None):
     return verdict, seconds, cpu
 
 
-def main(names):
-    jobs = [(script, task) for script in sorted(HERE.glob("*.sby"))
+def main(argv):
+    scripts = sorted(HERE.glob("*.sby"))
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("names", nargs="*", metavar="proof",
+                        help="script names to run, all by default: "
+                        + " ".join(script.stem for script in scripts))
+    names = parser.parse_args(argv).names
+    unknown = set(names) - {script.stem for script in scripts}
+    if unknown:
+        parser.error("no such proof: " + " ".join(sorted(unknown)))
+    jobs = [(script, task) for script in scripts
             if not names or script.stem in names
             for task in (tasks(script) or [None])]
 
