@@ -17,8 +17,7 @@ module lgs_parse_finish
 );
 
   lgs_parse_offer_t                     offer_q;
-  logic              [      LocalW-1:0] offer_ctx_q;
-  logic                                 capture_q;
+  logic              [CtxPerEngine-1:0] capture_q;
   logic              [CtxPerEngine-1:0] claimed_q;
   logic              [CtxPerEngine-1:0] free_q;
   lgs_parse_result_t                    result_q;
@@ -49,11 +48,10 @@ module lgs_parse_finish
   // at the end of that pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_q     <= '0;
-      offer_ctx_q <= '0;
-      capture_q   <= 1'b0;
-      claimed_q   <= '0;
-      free_q      <= '0;
+      offer_q   <= '0;
+      capture_q <= '0;
+      claimed_q <= '0;
+      free_q    <= '0;
     end else begin
       if (open) begin
         offer_q.valid <= load;
@@ -61,21 +59,29 @@ module lgs_parse_finish
       if (load) begin
         offer_q.port <= port_i[pick_idx];
         offer_q.seq  <= seq_i[pick_idx];
-        offer_ctx_q  <= pick_idx;
       end
-      capture_q <= load;
+      capture_q <= pick;
       claimed_q <= (claimed_q | pick) & ~free_q;
-      for (int l = 0; l < CtxPerEngine; l++) begin
-        free_q[l] <= capture_q && (offer_ctx_q == LocalW'(l));
-      end
+      free_q    <= capture_q;
+    end
+  end
+
+  // the select is one-hot, which maps onto far fewer cells than an indexed read of the
+  // wide result
+  lgs_parse_result_t captured;
+
+  always_comb begin
+    captured = '0;
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      captured |= result_i[l] & {$bits(lgs_parse_result_t) {capture_q[l]}};
     end
   end
 
   // the result is taken a cycle after the offer, so that it holds the writes of the last
   // step, which are made at the end of the cycle the offer is chosen in
   always_ff @(posedge clk_i) begin
-    if (capture_q) begin
-      result_q <= result_i[offer_ctx_q];
+    if (capture_q != '0) begin
+      result_q <= captured;
     end
   end
 
@@ -83,9 +89,9 @@ module lgs_parse_finish
   assign result_o = result_q;
   assign free_o   = free_q;
 
-  `LGS_ASSERT_NEVER(TakenEarly_A, taken_i && (!offer_q.valid || capture_q), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(TakenEarly_A, taken_i && (!offer_q.valid || capture_q != '0), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(FreeNotDone_A, (free_q & ~done_i) != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(ClaimedIdle_A, (claimed_q & ~done_i) != '0, clk_i, !rst_ni)
-  `LGS_ASSERT(OneFree_A, $onehot0(free_q), clk_i, !rst_ni)
+  `LGS_ASSERT(OneCapture_A, $onehot0(capture_q), clk_i, !rst_ni)
 
 endmodule

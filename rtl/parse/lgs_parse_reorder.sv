@@ -17,7 +17,15 @@ module lgs_parse_reorder
   logic              [ResultW-1:0] wdata;
   logic              [ResultW-1:0] rdata;
 
-  assign entry = result_i[op_i.engine];
+  // an and-or over the decoded engine maps onto far fewer cells than an indexed read of
+  // the wide result
+  always_comb begin
+    entry = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      entry |= result_i[e] & {ResultW{op_i.engine == EngineW'(e)}};
+    end
+  end
+
   assign wdata = entry;
 
   lgs_ram_sp #(
