@@ -1,13 +1,11 @@
 bind lgs_parse_arbiter lgs_parse_arbiter_sva u_arbiter_sva (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .done_i          (done_i),
-    .port_i          (port_i),
-    .seq_i           (seq_i),
-    .free_i          (free_o),
-    .release_valid_i (release_valid_o),
-    .release_port_i  (release_port_o),
-    .ctrl_req_valid_i(ctrl_req_valid_i)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .out_valid_i (out_valid_i),
+    .out_port_i  (out_port_i),
+    .ctrl_valid_i(ctrl_valid_i),
+    .rdata_i     (rdata_i),
+    .slot_i      (slot_o)
 );
 
 bind lgs_parse_dispatch lgs_parse_credit_sva #(

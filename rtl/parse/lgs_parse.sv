@@ -74,17 +74,18 @@ module lgs_parse
   );
 
   // admission
-  logic                                      admit_valid;
-  logic             [   TagW-1:0]            admit_tag;
-  logic             [EngineW-1:0]            admit_engine;
-  logic             [ LocalW-1:0]            admit_local;
-  lgs_parse_admit_t                          admit;
-  logic             [ NumCtx-1:0]            ctx_active;
-  logic             [ NumCtx-1:0]            ctx_done;
-  logic             [ NumCtx-1:0]            ctx_late;
-  logic             [ NumCtx-1:0][PortW-1:0] ctx_port;
-  logic                                      release_valid;
-  logic             [  PortW-1:0]            release_port;
+  logic                                       admit_valid;
+  logic             [    TagW-1:0]            admit_tag;
+  logic             [ EngineW-1:0]            admit_engine;
+  logic             [  LocalW-1:0]            admit_local;
+  lgs_parse_admit_t                           admit;
+  logic             [  NumCtx-1:0]            ctx_active;
+  logic             [  NumCtx-1:0]            ctx_done;
+  logic             [  NumCtx-1:0]            ctx_late;
+  logic             [  NumCtx-1:0][PortW-1:0] ctx_port;
+  logic                                       release_valid;
+  logic             [   PortW-1:0]            release_port;
+  logic             [NumPorts-1:0][ SeqW-1:0] head_seq;
 
   lgs_parse_dispatch #(
       .NUM_STAGES(NUM_STAGES)
@@ -140,9 +141,10 @@ module lgs_parse
   );
 
   // engines
-  logic              [NumCtx-1:0][SeqW-1:0] ctx_seq;
-  lgs_parse_result_t [NumCtx-1:0]           ctx_result;
-  logic              [NumCtx-1:0]           ctx_free;
+  logic              [    NumCtx-1:0] ctx_free;
+  lgs_parse_offer_t  [NumEngines-1:0] offer;
+  lgs_parse_result_t [NumEngines-1:0] result;
+  logic              [NumEngines-1:0] taken;
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_engine
     lgs_parse_engine u_engine (
@@ -165,31 +167,65 @@ module lgs_parse
         .done_o        (ctx_done[e*CtxPerEngine+:CtxPerEngine]),
         .late_o        (ctx_late[e*CtxPerEngine+:CtxPerEngine]),
         .port_o        (ctx_port[e*CtxPerEngine+:CtxPerEngine]),
-        .seq_o         (ctx_seq[e*CtxPerEngine+:CtxPerEngine]),
-        .result_o      (ctx_result[e*CtxPerEngine+:CtxPerEngine]),
-        .free_i        (ctx_free[e*CtxPerEngine+:CtxPerEngine])
+        .free_o        (ctx_free[e*CtxPerEngine+:CtxPerEngine]),
+        .offer_o       (offer[e]),
+        .result_o      (result[e]),
+        .taken_i       (taken[e])
     );
   end
 
-  // reorder and output
-  lgs_slot_t     arb_slot;
-  lgs_perr_evt_t arb_perr_evt;
+  // release order and store access
+  lgs_parse_store_op_t [NumPorts-1:0] store_op;
+  logic                               out_valid;
+  logic                [   PortW-1:0] out_port;
+  logic                               ctrl_valid;
+  lgs_ctrl_req_t                      ctrl;
 
-  lgs_parse_arbiter u_arbiter (
+  lgs_parse_order u_order (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .done_i          (ctx_done),
-      .port_i          (ctx_port),
-      .seq_i           (ctx_seq),
-      .result_i        (ctx_result),
-      .free_o          (ctx_free),
+      .offer_i         (offer),
+      .taken_o         (taken),
+      .op_o            (store_op),
+      .head_seq_o      (head_seq),
       .release_valid_o (release_valid),
       .release_port_o  (release_port),
       .ctrl_req_valid_i(ctrl_req_valid_i),
       .ctrl_req_i      (ctrl_req_i),
       .ctrl_req_ready_o(ctrl_req_ready_o),
-      .slot_o          (arb_slot),
-      .perr_evt_o      (arb_perr_evt)
+      .out_valid_o     (out_valid),
+      .out_port_o      (out_port),
+      .ctrl_valid_o    (ctrl_valid),
+      .ctrl_o          (ctrl)
+  );
+
+  // reorder stores
+  lgs_parse_result_t [NumPorts-1:0] store_rdata;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_store
+    lgs_parse_reorder u_reorder (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .op_i    (store_op[p]),
+        .result_i(result),
+        .rdata_o (store_rdata[p])
+    );
+  end
+
+  // output slot
+  lgs_slot_t     arb_slot;
+  lgs_perr_evt_t arb_perr_evt;
+
+  lgs_parse_arbiter u_arbiter (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .out_valid_i (out_valid),
+      .out_port_i  (out_port),
+      .ctrl_valid_i(ctrl_valid),
+      .ctrl_i      (ctrl),
+      .rdata_i     (store_rdata),
+      .slot_o      (arb_slot),
+      .perr_evt_o  (arb_perr_evt)
   );
 
   // checksum sums over the finished image
@@ -203,26 +239,84 @@ module lgs_parse
       .perr_evt_o(perr_evt_o)
   );
 
-  // every admitted frame holds exactly one context until its slot leaves
-  logic [CtxCountW-1:0] in_flight_q;
+  // every admitted frame holds exactly one context until its result is captured
+  logic [CtxCountW-1:0] ctx_used_q;
   logic [CtxCountW-1:0] active_count;
+  logic [CtxCountW-1:0] free_count;
 
   always_comb begin
     active_count = '0;
+    free_count   = '0;
     for (int c = 0; c < NumCtx; c++) begin
       active_count = active_count + CtxCountW'(ctx_active[c]);
+      free_count   = free_count + CtxCountW'(ctx_free[c]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_flight_q <= '0;
+      ctx_used_q <= '0;
     end else begin
-      in_flight_q <= in_flight_q + CtxCountW'(admit_valid) - CtxCountW'(release_valid);
+      ctx_used_q <= ctx_used_q + CtxCountW'(admit_valid) - free_count;
     end
   end
 
-  `LGS_ASSERT(ContextCount_A, active_count == in_flight_q, clk_i, !rst_ni)
+  // frames of a port admitted and not yet released, against the entries of its store
+  logic [NumPorts-1:0][InFlightW-1:0] in_flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        in_flight_q[p] <= in_flight_q[p] + InFlightW'(admit_valid && (admit.port == PortW'(p))) -
+            InFlightW'(release_valid && (release_port == PortW'(p)));
+      end
+    end
+  end
+
+  // each store write records the sequence number of its frame, and each release read must
+  // find the next number of its port, counted from zero as dispatch numbers admissions. the
+  // head of the order leaf has moved on by one in the cycle of the read
+  logic [NumPorts-1:0][ReorderDepth-1:0][SeqW-1:0] stored_seq_q;
+  logic [NumPorts-1:0][        SeqW-1:0]           released_seq_q;
+  logic [NumPorts-1:0][        SeqW-1:0]           head_ahead;
+  logic [NumPorts-1:0]                             read_in_order;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stored_seq_q   <= '0;
+      released_seq_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (store_op[p].req && store_op[p].we) begin
+          stored_seq_q[p][store_op[p].addr] <= offer[store_op[p].engine].seq;
+        end
+        if (store_op[p].req && !store_op[p].we) begin
+          released_seq_q[p] <= released_seq_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      read_in_order[p] = !(store_op[p].req && !store_op[p].we) ||
+          (stored_seq_q[p][store_op[p].addr] == released_seq_q[p]);
+      head_ahead[p] = head_seq[p] - released_seq_q[p];
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
+    `LGS_ASSERT(InFlightMax_A, in_flight_q[p] <= InFlightW'(ReorderDepth), clk_i, !rst_ni)
+    `LGS_ASSERT_NEVER(InFlightUnderflow_A,
+                      release_valid && (release_port == PortW'(p)) && (in_flight_q[p] == '0), clk_i,
+                      !rst_ni)
+    `LGS_ASSERT(SeqInOrder_A, read_in_order[p], clk_i, !rst_ni)
+    `LGS_ASSERT(HeadSeq_A, head_ahead[p] == SeqW'(store_op[p].req && !store_op[p].we), clk_i,
+                !rst_ni)
+  end
+  `LGS_ASSERT(ContextCount_A, active_count == ctx_used_q, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(SlotKindKnown_A, slot_o.meta.kind, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(PopKnown_A, desc_pop_o, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(AdmitDisabled_A, admit_valid && !enable_i, clk_i, !rst_ni)

@@ -142,7 +142,7 @@ module lgs_parse_ctx
         endcase
       end
 
-      // finished frame, and its release, which can fall in the same cycle
+      // finished frame
       if (last_i) begin
         done_q        <= 1'b1;
         ready_q       <= 1'b0;
@@ -235,7 +235,7 @@ module lgs_parse_ctx
   end
 
   `LGS_ASSERT_NEVER(AllocBusy_A, alloc_i && active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !(done_q || last_i), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(WindowIdle_A, (win_we_i || win_ann_i) && !active_q, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(WindowOverrun_A, win_ann_i && (words_got_q == words_need_q), clk_i, !rst_ni)
   `LGS_ASSERT(WordAnnounced_A, win_ann_i |=> win_we_i, clk_i, !rst_ni)

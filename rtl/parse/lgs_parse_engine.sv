@@ -23,9 +23,10 @@ module lgs_parse_engine
     output logic               [    CtxPerEngine-1:0]            done_o,
     output logic               [    CtxPerEngine-1:0]            late_o,
     output logic               [    CtxPerEngine-1:0][PortW-1:0] port_o,
-    output logic               [    CtxPerEngine-1:0][ SeqW-1:0] seq_o,
-    output lgs_parse_result_t  [    CtxPerEngine-1:0]            result_o,
-    input  logic               [    CtxPerEngine-1:0]            free_i
+    output logic               [    CtxPerEngine-1:0]            free_o,
+    output lgs_parse_offer_t                                     offer_o,
+    output lgs_parse_result_t                                    result_o,
+    input  logic                                                 taken_i
 );
 
   lgs_parse_ctx_view_t [CtxPerEngine-1:0]                       view;
@@ -67,8 +68,8 @@ module lgs_parse_engine
     end
   end
 
-  // a frame can be chosen for output in the cycle its last step is written, because the
-  // arbiter reads the context one cycle later
+  // a frame can be offered in the cycle its last step is written, because its result is
+  // read one cycle later
   logic [CtxPerEngine-1:0] done;
 
   always_comb begin
@@ -169,6 +170,10 @@ module lgs_parse_engine
   );
 
   // contexts
+  logic              [CtxPerEngine-1:0]           free;
+  logic              [CtxPerEngine-1:0][SeqW-1:0] seq;
+  lgs_parse_result_t [CtxPerEngine-1:0]           result;
+
   for (genvar l = 0; l < CtxPerEngine; l++) begin : g_ctx
     lgs_parse_ctx u_ctx (
         .clk_i       (clk_i),
@@ -183,16 +188,32 @@ module lgs_parse_engine
         .last_i      (update.valid && update.last && (update.ctx == LocalW'(l))),
         .apply_data_i(update),
         .write_i     (write),
-        .free_i      (free_i[l]),
+        .free_i      (free[l]),
         .active_o    (active_o[l]),
         .done_o      (done[l]),
         .view_o      (view[l]),
         .window_o    (window[l]),
         .port_o      (port_o[l]),
-        .seq_o       (seq_o[l]),
-        .result_o    (result_o[l])
+        .seq_o       (seq[l]),
+        .result_o    (result[l])
     );
   end
+
+  // finished frames, one offer at a time
+  lgs_parse_finish u_finish (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .done_i  (done_o),
+      .port_i  (port_o),
+      .seq_i   (seq),
+      .result_i(result),
+      .taken_i (taken_i),
+      .offer_o (offer_o),
+      .result_o(result_o),
+      .free_o  (free)
+  );
+
+  assign free_o = free;
 
   `LGS_ASSERT_KNOWN(EngineKnown_A, engine_i, clk_i, !rst_ni)
   `LGS_ASSERT(OneWindowWord_A, $onehot0(win_writers), clk_i, !rst_ni)

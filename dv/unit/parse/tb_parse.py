@@ -204,13 +204,19 @@ async def test_contention(dut):
     probe = {"waits": 0, "in_use": [0] * 4}
 
     async def watch():
-        arb = dut.u_parse.u_arbiter
+        order = dut.u_parse.u_order
         disp = dut.u_parse.u_dispatch
+        depth = len(order.finished_q.value) // 4
+        seq_w = len(order.head_q.value) // 4
         while True:
             await FallingEdge(dut.clk_i)
-            done = int(arb.done_i.value)
-            head = int(arb.head.value)
-            probe["waits"] += bin(done & ~head).count("1")
+            # finished frames in the store behind the head entry of their port
+            finished = int(order.finished_q.value)
+            heads = int(order.head_q.value)
+            for p in range(4):
+                flags = (finished >> (depth * p)) & ((1 << depth) - 1)
+                head = ((heads >> (seq_w * p)) & ((1 << seq_w) - 1)) % depth
+                probe["waits"] += bin(flags & ~(1 << head)).count("1")
             in_use = int(disp.in_use_q.value)
             width = len(disp.in_use_q.value) // 4
             for p in range(4):
@@ -222,7 +228,7 @@ async def test_contention(dut):
     assert len(env.results) == count
     lat = [x for _, _, _, x in env.results]
     dut._log.info(f"{count} frames, latency min {min(lat)} max {max(lat)}, "
-                  f"{probe['waits']} context-cycles of reorder wait, "
+                  f"{probe['waits']} entry-cycles of reorder wait, "
                   f"most contexts per port {probe['in_use']}")
     assert probe["waits"] > 0, "no frame waited in the reorder"
     assert all(n <= s for n, s in zip(probe["in_use"], share)), probe["in_use"]
