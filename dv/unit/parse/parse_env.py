@@ -56,11 +56,14 @@ class Frame:
 
 class ParseEnv:
     def __init__(self, dut, seed=1, gnt_prob=1.0, credit_delay=(40, 80),
-                 desc_depth=32, max_latency=None, copy_cycles=12):
+                 desc_depth=32, max_latency=None, copy_cycles=12, credit_on_admit=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.gnt_prob = gnt_prob
         self.credit_delay = credit_delay
+        # credits come back this many cycles after the pop instead of after the slot, which
+        # models a lane deep enough that credits never limit admission
+        self.credit_on_admit = credit_on_admit
         self.desc_depth = desc_depth
         self.cycle = 0
         self.epoch = 0
@@ -98,6 +101,10 @@ class ParseEnv:
         self.after_reset = None
         self.next_ident = 0
         self.slot_cycles = []
+        self.slot_log = []
+        self.pop_log = []
+        self.ctrl_accepts = []
+        self.ctrl_latency = CTRL_LATENCY
 
     async def start(self):
         dut = self.dut
@@ -242,6 +249,7 @@ class ParseEnv:
                 self.error(f"cycle {self.cycle}: perr event without a slot")
             return
         s = decode_slot(slot)
+        self.slot_log.append((self.cycle, kind, s["port"], s["epoch"]))
         if s["ts_pipe"] != self.cycle - 1:
             self.error(f"cycle {self.cycle}: ts_pipe {s['ts_pipe']} expected {self.cycle - 1}")
         if self.last_ts_pipe is not None and s["ts_pipe"] <= self.last_ts_pipe:
@@ -281,7 +289,8 @@ class ParseEnv:
         if diffs:
             self.error(f"cycle {self.cycle}: frame {f.ident} port {port}: " + "; ".join(diffs[:8]))
         self.results.append((f, res, s, self.cycle - f.pop_cycle))
-        self.credit_events.append((self.cycle + self.rng.randint(*self.credit_delay), port))
+        if self.credit_on_admit is None:
+            self.credit_events.append((self.cycle + self.rng.randint(*self.credit_delay), port))
         self.buf_used[port] -= self._blocks(f)
 
     def _check_ctrl(self, s, kind):
@@ -290,7 +299,7 @@ class ParseEnv:
             return
         due, req = self.ctrl_expect.popleft()
         scrub, stage, op, array, clear, index, operand = req
-        if due != self.cycle:
+        if due is not None and due != self.cycle:
             self.error(f"cycle {self.cycle}: control slot due in cycle {due}")
         exp_kind = SLOT_SCRUB if scrub else SLOT_CTRL
         got = (kind, s["ctrl_stage"], s["ctrl_op"], s["ctrl_array"], s["ctrl_clear"],
@@ -438,13 +447,18 @@ class ParseEnv:
             if int(dut.admit_bank_o.value) != self.epoch:
                 self.error(f"cycle {self.cycle}: admit_bank_o differs from epoch_i")
             self.credits[p] -= 1
+            self.pop_log.append((self.cycle, p))
+            if self.credit_on_admit is not None:
+                self.credit_events.append((self.cycle + self.rng.randint(*self.credit_on_admit), p))
             f = self.desc_fifo[p].popleft()
             f.pop_cycle = self.cycle
             f.epoch = self.epoch
             f.cfg = self.active_cfg
             self.in_flight[p].append(f)
         if self.ctrl_queue and int(dut.ctrl_req_ready_o.value):
-            self.ctrl_expect.append((self.cycle + CTRL_LATENCY, self.ctrl_queue.popleft()))
+            self.ctrl_accepts.append(self.cycle)
+            due = None if self.ctrl_latency is None else self.cycle + self.ctrl_latency
+            self.ctrl_expect.append((due, self.ctrl_queue.popleft()))
 
     def outstanding(self):
         return (sum(len(q) for q in self.pending_frames) + sum(len(q) for q in self.desc_fifo)

@@ -7,7 +7,7 @@ import sim
 HERE = Path(__file__).resolve().parent
 
 
-@pytest.mark.parametrize("module", ["tb_parse", "tb_parse_kill"])
+@pytest.mark.parametrize("module", ["tb_parse", "tb_parse_kill", "tb_parse_store"])
 def test_parse(module):
     sim.run(
         toplevel="lgs_parse_tb",
