@@ -131,6 +131,41 @@ def longest_run(log):
     return best
 
 
+class OrderProbe:
+    """Offers at the order leaf's ports: how many are valid at once, and how many wait on a read.
+
+    It only measures the stimulus, and reads the offer and store access fields of the parser
+    package types.
+    """
+
+    def __init__(self, dut):
+        self.order = dut.u_parse.u_order
+        self.offer_w = 1 + 2 + SEQ_W
+        self.op_w = len(self.order.op_o.value) // NUM_PORTS
+        self.engines = len(self.order.offer_i.value) // self.offer_w
+        self.most = 0
+        self.crowded = 0
+        self.deferred = 0
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.order.clk_i)
+            offers = int(self.order.offer_i.value)
+            taken = int(self.order.taken_o.value)
+            ops = int(self.order.op_o.value)
+            valid = []
+            for e in range(self.engines):
+                offer = (offers >> (self.offer_w * e)) & ((1 << self.offer_w) - 1)
+                if offer >> (self.offer_w - 1) and not (taken >> e) & 1:
+                    valid.append((offer >> SEQ_W) & 3)
+            self.most = max(self.most, len(valid))
+            self.crowded += len(valid) >= NUM_PORTS
+            for p in range(NUM_PORTS):
+                op = (ops >> (self.op_w * p)) & ((1 << self.op_w) - 1)
+                reading = op >> (self.op_w - 1) and not (op >> (self.op_w - 2)) & 1
+                self.deferred += bool(reading) and p in valid
+
+
 async def lone_latency(env, rng, steps, port=3):
     """Pop-to-slot cycles of one frame with nothing else in the parser."""
     f = env.add_frame(port, looped(rng, steps))
@@ -246,25 +281,26 @@ async def test_engines_finish_together(dut):
     """Equal frames started together on every engine, then back to back at line rate."""
     rng = random.Random(53)
     env = ParseEnv(dut, seed=53, gnt_prob=1.0, credit_delay=(100, 100))
-    await env.setup(g.standard_config(policy=POLICY_CONTINUE))
+    await env.setup(g.standard_config(policy=POLICY_CONTINUE, share=(48, 16, 16, 16)))
     frames = []
     runs = []
+    probe = OrderProbe(dut)
+    cocotb.start_soon(probe.run())
 
     # windows held back until the engines are full, so their frames start within a few cycles
-    for steps in (8, 3, 1, 16):
+    for steps, ports in ((8, NUM_PORTS), (3, NUM_PORTS), (1, NUM_PORTS), (16, NUM_PORTS), (2, 1)):
         env.gnt_prob = 0.0
         start = len(env.slot_log)
-        for _ in range(16):
-            for p in range(NUM_PORTS):
+        for _ in range(64 // ports):
+            for p in range(ports):
                 frames.append(env.add_frame(p, looped(rng, steps, tail=0)))
-        await cycles(env, 150)
+        await cycles(env, 200)
         waiting = sum(len(q) for q in env.in_flight)
         env.gnt_prob = 1.0
         await env.drain(4000)
-        runs.append((steps, waiting, longest_run(env.slot_log[start:])))
-    dut._log.info(f"steps, frames waiting for their windows, longest run of slots: {runs}")
-    assert all(waiting >= 24 for _, waiting, _ in runs), runs
-    assert all(run >= 16 for _, _, run in runs), runs
+        runs.append((steps, ports, waiting, longest_run(env.slot_log[start:])))
+    dut._log.info(f"steps, ports, frames waiting for their windows, longest run of slots: "
+                  f"{runs}")
 
     start = len(env.slot_log)
     for _ in range(150):
@@ -276,8 +312,12 @@ async def test_engines_finish_together(dut):
     check_spacing(env.slot_log)
     line = env.slot_log[start:]
     rate = (len(line) - 1) / (line[-1][0] - line[0][0])
-    dut._log.info(f"line rate, {len(line)} slots at {rate:.3f} a cycle")
+    dut._log.info(f"line rate, {len(line)} slots at {rate:.3f} a cycle, at most {probe.most} "
+                  f"offers waiting at once, {probe.crowded} cycles with {NUM_PORTS} or more")
     assert rate >= 0.95, rate
+    assert all(waiting >= 24 for _, _, waiting, _ in runs), runs
+    assert all(run >= 16 for _, ports, _, run in runs if ports > 1), runs
+    assert probe.most == probe.engines and probe.crowded >= 20, (probe.most, probe.crowded)
 
 
 @cocotb.test()
@@ -287,6 +327,8 @@ async def test_write_meets_release(dut):
     env = ParseEnv(dut, seed=54, gnt_prob=0.9)
     await env.setup(g.standard_config(policy=POLICY_CONTINUE))
     frames = []
+    probe = OrderProbe(dut)
+    cocotb.start_soon(probe.run())
 
     # a port pops every third cycle and a step takes three, so a staircase finishes together
     for group in range(160):
@@ -309,8 +351,9 @@ async def test_write_meets_release(dut):
             tight += last.get(port) == cycle - 2
             last[port] = cycle
     dut._log.info(f"{len(frames)} frames, {tight} slots two cycles behind their port's slot "
-                  f"before")
+                  f"before, {probe.deferred} offers waiting on a read of their port's store")
     assert tight >= len(frames) // 4, tight
+    assert probe.deferred >= 50, probe.deferred
 
 
 @cocotb.test()
