@@ -27,7 +27,9 @@ Architecture review
      - A context (window, PHV, output register) is taken at admission and
        freed only when its slot leaves the arbiter, so every wait points at an
        older frame with its own context. A per-port share of contexts keeps
-       one slow port from taking them all.
+       one slow port from taking them all. Since the parser reorder change a
+       finished frame waits in the reorder store of its port instead, whose
+       entry is always free (DR23).
      - parse ``test_contention`` (mixed step counts, refused fetches, slow
        credits, cycle watchdog) and the parser's context and order assertions
    * - DR2
@@ -287,7 +289,9 @@ the changed plan only.
      - high
      - Eight contexts per engine (64 in all), a reset share of 32 per port
        and at most 16 frames of a port being parsed. Lane credits and header rows
-       stay at 64 and 128, because the round trip grows by 8 cycles.
+       stay at 64 and 128, because the round trip grows by 8 cycles. The limit
+       of 16 frames was later replaced by the reorder store and the step-slot
+       rule (DR20, DR21).
      - top level ``tb_targets.line_rate_64`` and
        ``tb_targets.line_rate_budget`` at eight stages (figures in the
        README), of which ``line_rate_budget`` fails because the ports drop
@@ -318,7 +322,8 @@ the changed plan only.
        not counting frames past their sixth step, and gives no engine more
        than one waiting frame per step slot. Started frames of fewer than
        eight steps take the step slots first, then new frames, then frames
-       past their eighth step.
+       past their eighth step. These classes were later replaced by those of
+       DR20.
      - parse ``test_latency_beside_budget_frames`` (36 to 41 cycles pop to
        slot) and ``test_budget_port_beside_line_rate``, which fails with
        budget frames back to back (up to 60 cycles against 44), a known issue
@@ -334,3 +339,86 @@ the changed plan only.
        logic is near 40,000 cells.
      - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; the
        README's layout section gives its result or says that it was not run
+
+Parser reorder change
+---------------------
+
+The top-level targets and synthesis showed three misses with one cause. Every
+finished frame held its context until the output arbiter chose it, so the
+contexts ran out behind budget-exhausting frames (0.668 of the offered good
+rate against the 0.766 of DR11), eight-step frames of three ports took up to
+213 cycles beside a port of budget frames, and the arbiter's search over 64
+contexts, which also freed them, missed the clock by 181.9 ps. The change to a
+reorder store per port indexed by sequence number, a rule for the step slots
+between ports and a commit pause that waits only for frames still being
+parsed was reviewed with the requirements and the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR20
+     - A limit on the count of a port's frames within their first eight steps
+       never holds back a port of budget frames, because a budget frame leaves
+       the count a third of the way through its parse and keeps its step slot.
+       The limit must be at least ten for an eight-step port at line rate, and
+       ten budget frames of one port hold about three steps per cycle, so the
+       other ports face 8.9 steps of demand against eight and wait far longer
+       than the 8 cycles of the latency budget.
+     - high
+     - Step slots are given by class, not by count. Frames within their first
+       eight steps go before later ones, the first-class frames of a port take
+       at most a quarter of the 24 step slots while frames of other ports
+       wait, a port's head frame goes first within its class, and no step slot
+       idles while a frame could take it.
+     - top level ``tb_targets.latency_budget_neighbour`` and
+       ``tb_targets.line_rate_budget`` at eight stages; parse
+       ``test_budget_port_beside_line_rate``
+   * - DR21
+     - With one budget frame in 200 on one port at line rate, the port
+       releases nothing for about 72 cycles while its head frame is parsed.
+       The other three ports fill 0.744 of the slots, so the 18 frames that
+       wait behind the long frame drain only through the 0.8% spare. No store
+       depth cures it.
+     - high
+     - Kept, because it follows from one slot per cycle at 0.992 offered. The
+       arbiter serves the ports round-robin, so the loss of about a quarter of
+       the long frame's extra parse cycles, in slots, stays on its port and
+       the other ports keep their latency. The interface manual states the
+       cost, and the store depth of 64 holds two overlapping stalls.
+     - top level ``tb_targets.line_rate_sparse_budget`` at eight stages
+   * - DR22
+     - The commit pause still breaks the 200-cycle limit at line rate. About
+       36 frames queue at the ports during the pause and drain through the 1%
+       spare in about 4,500 cycles, and frames arriving then see up to about
+       226 cycles.
+     - medium
+     - Kept as in DR17. A commit is a configuration event, the pause is
+       bounded by the longest parse in flight and the latency limit is stated
+       for steady traffic. A second bank of the parse TCAM would double the
+       largest flop array of the block and put a bank select into every
+       compare. The interface manual states the pause and its bound.
+     - top level ``tb_targets.latency_commit`` at eight stages
+   * - DR23
+     - A store depth taken from measurement breaks the index. With a depth of
+       28 and an 8-bit sequence number, frame 256 maps onto the entry of frame
+       252 while both are in flight, and the index would need a modulo by 28.
+     - low
+     - The depth is a power of two (64) and the store is addressed by the low
+       six bits of the sequence number, which is two bits wider.
+     - parse ``tb_parse_store`` ``test_sequence_wrap``
+   * - DR24
+     - The latency budget had no room for release waits. Four frames of four
+       ports finishing together, a store write behind a release, the
+       round-robin order and one scrub slot add 5 cycles, 201 in all.
+     - low
+     - The arbiter decides each release one cycle ahead of the store read, so
+       a write waits at most one cycle, and the budget carries 10 cycles for
+       the store write, the release wait and the hand-off, 200 in all.
+     - top level ``tb_targets.latency_eight_step_three_ports`` at eight
+       stages; proof ``parse_order`` of ``make formal``

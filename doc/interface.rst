@@ -620,8 +620,8 @@ happens while it is in flight.
    uses. The action words are copied one per cycle, so this step takes 258
    cycles (see the stage format document). The parser keeps admitting frames
    of the current epoch meanwhile, and those frames read the other bank.
-2. The parser stops admission, waits until every frame it has admitted has
-   left it, and copies its own shadow into its single active copy.
+2. The parser stops admission, waits until no frame it has admitted is still
+   being parsed, and copies its own shadow into its single active copy.
 3. Admission resumes with the new epoch, and the command answers StOk with
    the new epoch number in data bits [15:0].
 
@@ -634,17 +634,18 @@ frames admitted during step 1, is an old-epoch frame and uses the old
 configuration in every unit, and every frame admitted after it uses the new
 one.
 
-Only step 2 pauses admission. The pause is set by the frames that are in the
-parser when it starts, and not by the copy of step 1. While frames wait at the
-ports, the first frame of the new epoch has a ``ts_ingress`` exactly one cycle
-after the pipeline time stamp (``ts_pipe``, taken when a slot leaves the
-parser) of the last old-epoch packet, drop token or punt. Measured from the
-``ts_ingress`` of the last old-epoch frame to that of the first new-epoch
-frame, the pause is therefore at most the parse time of the longest frame in
-flight, where the parse time of a frame is its ``ts_pipe`` + 1 minus its
-``ts_ingress`` and a frame is in flight when its ``ts_pipe`` is not below the
-``ts_ingress`` of the last old-epoch frame. This holds at every stage count.
-The parser format document bounds the parse time of the frames in flight.
+Only step 2 pauses admission. The pause is set by the frames that are being
+parsed when it starts, and not by the copy of step 1. Old-epoch packets, drop
+tokens and punts that have been parsed and wait for older frames of their port
+keep their epoch and can leave the parser after the first new-epoch frame has
+been admitted. Measured from the ``ts_ingress`` of the last old-epoch frame to
+that of the first new-epoch frame, while frames wait at the ports, the pause is
+at most the parse time of the longest frame in flight. The parse time of a
+frame is its ``ts_pipe`` (the pipeline time stamp, taken when its slot leaves
+the parser) + 1 minus its ``ts_ingress``, and a frame is in flight when its
+``ts_pipe`` is not below the ``ts_ingress`` of the last old-epoch frame. This
+holds at every stage count. The parser format document bounds the parse time
+of the frames in flight.
 
 After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
 no packet of the previous epoch remains in the pipeline. Packets are counted

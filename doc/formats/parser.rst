@@ -12,7 +12,7 @@ punt to the CPU port (``SlotPunt``).
 
 The parser keeps one active copy of its three targets. Configuration beats
 write a shadow copy, and a commit copies the shadow into the active copy while
-no frame is inside the parser (see `Commit`_). Every frame is therefore parsed
+no frame is being parsed (see `Commit`_). Every frame is therefore parsed
 with exactly one configuration, and its slot carries the epoch bit that was
 current when it was admitted.
 
@@ -285,7 +285,8 @@ Bits     Field             Meaning
 7:0      ``init_state``    state of the first step
 15:8     ``init_off0``     offset of lookahead piece 0 of the first step
 23:16    ``init_off1``     offset of lookahead piece 1 of the first step
-29:24    ``share[0]``      contexts that frames of port 0 may hold, 0 to 63
+29:24    ``share[0]``      contexts that frames of port 0 may hold while they
+                           are fetched and parsed, 0 to 63
 35:30    ``share[1]``      same for port 1
 41:36    ``share[2]``      same for port 2
 47:42    ``share[3]``      same for port 3
@@ -344,8 +345,11 @@ Admission
 ^^^^^^^^^
 
 The parser has 64 contexts, eight in each of eight engines. A context holds the
-window, the PHV being built and the finished slot. It is taken when a frame is
-admitted and freed when the output arbiter chooses the slot of that frame.
+window and the PHV being built. It is taken when a frame is admitted and freed
+when the frame has finished and its slot has moved to the output register of
+its engine, from which the slot is written into the reorder store of its port
+(see `Reorder store and output order`_). A finished frame therefore holds no
+context while it waits for the older frames of its port.
 
 ``desc_i``, ``desc_valid_i``, ``enable_i`` and ``epoch_i`` are registered on
 their way in, and every output of the parser comes from a register. The
@@ -362,9 +366,10 @@ when all of the following hold:
   admission and ``commit_i.parse_load`` is not asserted,
 * its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
-* the port holds fewer contexts than its share,
-* fewer than 16 frames of the port are being parsed (admitted and without
-  their last step), counted as in the cycle before,
+* its frames hold fewer contexts than its share, counting an admission in
+  progress,
+* fewer than 64 of its frames are in flight (admitted and not yet released
+  by the output arbiter),
 * an engine can take a frame (see below),
 * it had no frame popped in the two cycles before.
 
@@ -380,15 +385,15 @@ The context is taken in the engine with the fewest contexts that are started
 or waiting to start (taken and not yet finished), the lower engine on a tie.
 An engine can take a frame when it has a free context and fewer than six such
 contexts, which is one frame in progress and one waiting for each of its
-three step slots. A frame that waits in the reorder for the older frames of
-its port no longer counts, and neither does a frame that has taken six steps,
-because within two more steps it ends or yields its step slot (see `Capacity
-and latency`_). The count lags the steps by one cycle.
+three step slots. A frame that has taken six steps no longer counts, because
+within two more steps it ends or falls behind the frames in their first eight
+steps (see `Step slots`_). The count lags the steps by one cycle.
 
-The limit of 16 frames being parsed per port is a quarter of the contexts. It
-keeps a port whose frames run long, such as a port of budget-exhausting
-frames, from holding the contexts that the frames of the other ports need
-while they are parsed. The port's share limits the contexts held in all.
+The share of a port caps the contexts that its frames hold while they are
+fetched and parsed. It keeps a port whose frames parse long, such as a port of
+budget-exhausting frames, from holding the contexts that the frames of the
+other ports need. Frames in the reorder store count only against the limit of
+64 frames in flight, which is the depth of the port's store.
 
 The window is fetched over the port's fetch interface as buffer words
 ``buf_ptr`` to ``buf_ptr + ceil(LIMIT / 64) - 1`` (modulo 512), in that
@@ -398,58 +403,8 @@ context of the same engine, and the lower port goes first when two load one
 in the same cycle, so an engine receives at most one window word per cycle.
 The first step of the frame waits until every word of its window has arrived.
 
-Output order
-^^^^^^^^^^^^
-
-Engines finish frames out of order. The output arbiter releases the slots of
-one port in their order of admission, places at most one slot on ``slot_o``
-per cycle and never places slots of one port in two consecutive cycles. Among
-ports with a releasable slot it serves round-robin. The sequence of slots on
-``slot_o`` is the pipeline order of the block.
-
-A control or scrub request on ``ctrl_req_*`` is accepted in the cycle it is
-presented (``ctrl_req_ready_o`` is asserted from the second cycle after reset
-on) and appears on ``slot_o`` ``CsumRegionLatency + 3`` cycles later (5
-cycles), ahead of any packet that has not been selected yet. Its slot is built
-as follows: ``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl``
-otherwise, ``meta.ctrl`` holds the request's stage, op, array, clear and index
-with ``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0),
-and every other field except ``ts_pipe`` is zero.
-
-Commit
-^^^^^^
-
-The parser ignores ``commit_i.load``, which loads the banks of the stages and
-the deparser, and keeps admitting frames while they copy. A
-``commit_i.parse_load`` pulse then pauses admission and asserts
-``commit_busy_o`` from the next cycle. The parser keeps one active copy of its
-configuration, so it waits until the frames admitted before the pulse have
-left it. In the first cycle with ``commit_busy_o`` asserted, no context in use
-and no admission pending, the shadow copy of all three targets is copied into
-the active copy, and ``commit_busy_o`` is deasserted in the cycle after. A
-frame popped in the cycle of the ``parse_load`` pulse is parsed with the old
-configuration. Admission resumes with a decision in the cycle after
-``commit_i.switch_epoch``, so the first frame parsed with the new
-configuration carries the new epoch bit. Configuration beats may arrive at any
-time and change the shadow copy only.
-
-The pause lasts as long as the slowest frame in flight at the ``parse_load``
-pulse. Such a frame waits for its window. Because no frame is admitted during
-the pause, its engine then holds at most eight frames of up to 32 steps, and
-since the engine takes a step in every cycle in which one of them is ready,
-all of them end within 256 cycles. The frame then takes 9 cycles for the
-extract pipeline and the output arbiter, and its slot leaves after those of
-the older frames of its port, one every two cycles at worst for 64 contexts.
-With every window word granted within 10 cycles of its request, the pause is
-therefore at most 40 + 256 + 9 + 128 = 433 cycles from the ``parse_load`` pulse
-to the deassertion of ``commit_busy_o``. In the block the port buffer takes a
-window of four words within 13 cycles of its first request (interface manual,
-Port buffer reads), so there the pause is at most 13 + 256 + 9 + 128 = 406
-cycles. With frames of at most eight steps it is far shorter, because no frame
-holds a step slot for more than 24 cycles.
-
-Capacity and latency
-^^^^^^^^^^^^^^^^^^^^
+Step slots
+^^^^^^^^^^
 
 A parse step takes three cycles. In the key cycle the lookahead is read from
 the window and compared with every TCAM entry, and every matching entry is
@@ -462,53 +417,131 @@ step of the frame before it writes anything.
 
 An engine interleaves the steps of three frames, one in each cycle of the
 step, so it completes one step per cycle whenever three of its contexts are
-ready. The context of a key cycle is chosen in the cycle before, among the
-ready contexts that are not in the key or the read cycle and not in the use
-cycle with their last step. The choice goes by class, and round-robin over
-the contexts within a class:
+ready. The parser thus has 24 step slots, three in each engine. The context
+of a key cycle is chosen in the cycle before, among the ready contexts that
+are not in the key or the read cycle and not in the use cycle with their last
+step, and a step slot is never left idle while such a context is ready. The
+choice goes by class:
 
-#. frames that have started and taken fewer than eight steps,
-#. frames that have not started,
+#. frames within their first eight steps whose port is within its step share,
+#. frames within their first eight steps whose port is over its step share,
 #. frames that have taken eight steps or more.
 
-A new frame therefore takes a step slot only when a frame of fewer than eight
-steps has ended or when the slot is held by a frame past its eighth step, and
-a frame of at most eight steps never waits for a longer one. A frame that runs
-to the 32-step budget takes its steps after its eighth only in cycles that
-shorter frames leave unused. A new frame of at most eight steps thus waits
-only for frames of its engine that have taken fewer than eight steps, and in
-the engine chosen for it at most five frames of fewer than six steps are
-started or waiting. The eight engines give eight steps
-per cycle, so frames of eight steps can be parsed at one per cycle, and a
-frame that runs to the 32-step budget costs the parse time of four such
-frames.
+Within a class the head frame of a port (its oldest frame not yet released)
+goes first, then frames that have started, then new frames, and round-robin
+over the contexts decides among equals. A port is over its step share when
+its frames within their first eight steps hold six or more of the 24 step
+slots, counted over all engines.
+
+A frame of at most eight steps therefore never waits for a longer frame, and
+the first-class frames of one port take at most a quarter of the step slots
+while frames of other ports wait, whatever that port sends. A frame that runs
+to the 32-step budget takes its steps after its eighth only in slots of its
+engine that no frame in its first eight steps can take. The head frame goes
+first so that the reorder store of its port is not held up by a frame that
+could step. The eight engines give eight steps per cycle, so frames of eight
+steps can be parsed at one per cycle, and a frame that runs to the 32-step
+budget costs the parse time of four such frames.
+
+Reorder store and output order
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Engines finish frames out of order. Each engine writes at most one finished
+frame per cycle into the reorder store of the frame's port. The store has 64
+entries per port, and a frame's entry is given by the low six bits of its
+8-bit sequence number. Because a port is not admitted while 64 of its frames
+are in flight, the entry of a finished frame is always free. A port's store
+takes one write in every cycle in which it is not read for a release, and
+engines with frames for the same port are served round-robin. The arbiter
+decides each release one cycle before the store is read, so a write never
+waits more than one cycle for a release read.
+
+The output arbiter releases the frames of each port in sequence order, which
+is their order of admission. A port can release its head frame once that
+frame's entry has been written. The arbiter places at most one slot on
+``slot_o`` per cycle, never releases frames of one port in two consecutive
+cycles and serves the ports with a releasable head frame round-robin. Drop
+tokens and punts pass through the store like packets and keep their place in
+the order of their port. The sequence of slots on ``slot_o`` is the pipeline
+order of the block.
+
+Control and scrub slots are placed between released frames. A control or scrub
+request on ``ctrl_req_*`` is accepted in the cycle it is presented
+(``ctrl_req_ready_o`` is asserted from the second cycle after reset on), no
+frame is released in that cycle, and the slot appears on ``slot_o``
+``CsumRegionLatency + 4`` cycles later (6 cycles), ahead of any frame whose
+release has not been decided yet. Its slot is built as follows: ``kind`` is
+``SlotScrub`` when ``scrub`` is set and ``SlotCtrl`` otherwise, ``meta.ctrl``
+holds the request's stage, op, array, clear and index with ``status = StOk``,
+W0 to W7 hold the operand (W0 = operand bits 31:0), and every other field
+except ``ts_pipe`` is zero.
+
+A port releases nothing while its head frame is still being parsed. When the
+head frame parses N cycles longer than the frames behind it, the releases of
+the port stop for about N cycles, which is 72 cycles for a budget-exhausting
+frame among eight-step frames. At full load the other ports have no frames
+for those slots and cannot give them back later, so the port loses about N/4
+slots (one frame every four cycles), and its later frames keep the extra
+latency until the load eases. Round-robin keeps this loss on the port of the
+long frame, and the other ports keep their latency. A long frame that is
+admitted while older frames of its port still wait in the store costs less,
+because part of its parse overlaps their wait.
+
+Commit
+^^^^^^
+
+The parser ignores ``commit_i.load``, which loads the banks of the stages and
+the deparser, and keeps admitting frames while they copy. A
+``commit_i.parse_load`` pulse then pauses admission and asserts
+``commit_busy_o`` from the next cycle. The parser keeps one active copy of its
+configuration, so it waits until no frame admitted before the pulse is still
+being parsed. Finished frames in the engines' output registers and in the
+reorder stores need no more of the configuration. They keep their epoch bit
+and leave in their normal order, also after admission has resumed. In the
+first cycle with ``commit_busy_o`` asserted, no context in use and no admission
+pending, the shadow copy of all three targets is copied into the active copy,
+and ``commit_busy_o`` is deasserted in the cycle after. A frame popped in the
+cycle of the ``parse_load`` pulse is parsed with the old configuration.
+Admission resumes with a decision in the cycle after
+``commit_i.switch_epoch``, so the first frame parsed with the new
+configuration carries the new epoch bit. Configuration beats may arrive at any
+time and change the shadow copy only.
+
+The pause lasts as long as the slowest frame that is being parsed at the
+``parse_load`` pulse. Such a frame waits for its window. Because no frame is
+admitted during the pause, its engine then holds at most eight frames of up to
+32 steps, and since the engine takes a step in every cycle in which one of
+them is ready, all of them end within 256 cycles. The frame then takes 10
+cycles for the extract pipeline and the move of its slot to the engine's
+output register, which frees its context. With every window word granted
+within 10 cycles of its request, the pause is therefore at most 40 + 256 + 10
+= 306 cycles from the ``parse_load`` pulse to the deassertion of
+``commit_busy_o``. In the block the port buffer takes a window of four words
+within 13 cycles of its first request (interface manual, Port buffer reads),
+so there the pause is at most 13 + 256 + 10 = 279 cycles. With frames of at
+most eight steps it is far shorter, because no frame holds a step slot for
+more than 24 cycles.
+
+Capacity and latency
+^^^^^^^^^^^^^^^^^^^^
+
 The run and field extracts, the address sums and the placement into the PHV
-follow in a pipeline of four more cycles that does not hold up the next step.
-After the output arbiter, the region sums of both checksum levels take
-``CsumRegionLatency`` cycles and one more cycle adds them to the address
-sums.
+follow the use cycle in a pipeline of four more cycles that does not hold up
+the next step. After the output arbiter, the region sums of both checksum
+levels take ``CsumRegionLatency`` cycles and one more cycle adds them to the
+address sums.
 
-When no other frame competes, the slot of a 64-byte frame of eight steps is on
-``slot_o`` 36 cycles after the cycle in which its descriptor was popped. This
-is made of 3 cycles for the window fetch, 1 for the choice of the first step,
-24 for the steps, 4 for the checks, the sums and the placement, 1 for the
-output arbiter and 3 for the checksum sums.
+The latency budget of the block gives the parser the lines below of the 200
+cycles from accepted EOP to first egress beat, for frames of at most eight
+steps. A frame of at most eight steps must therefore reach ``slot_o`` within
+50 cycles of its pop.
 
-The unit testbench measured the following.
-
-===============================================  ============================
-Case                                             Result
-===============================================  ============================
-Lone 64-byte frame of 8 steps                    36 cycles, pop to ``slot_o``
-2,400 such frames on four ports, back to back    1.0000 slots per cycle
-Same run, engine steps                           8.000 steps per cycle
-Same run, latency                                36 cycles for every frame
-1,600 such frames, steps of each engine          1.000 per cycle
-8-step frames of three ports at line rate,       36 to 41 cycles, mean 36.9
-one budget frame every 40 cycles on the fourth
-Same traffic, four commits                       pauses of 72 to 114 cycles
-Same, budget frames back to back on the fourth   36 to 55 cycles, mean 37.9
-===============================================  ============================
-
-In the last case a frame waits up to 60 cycles from its pop to its step slot,
-above the 44 cycles of the latency budget.
+=======================================================  ======
+Path                                                     Cycles
+=======================================================  ======
+Dispatch and window fetch                                8
+Wait for a step slot                                     8
+Eight parse steps of three cycles                        24
+Store write, release wait and hand-off to stage 0        10
+Total                                                    50
+=======================================================  ======
