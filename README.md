@@ -168,8 +168,7 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   the payload reader expects while that bank is being written).
 - Parser with registered inputs and outputs, round-robin admission under
   lane credits (64 per lane up to eight stages, 128 above) and per-port
-  context shares (32 of 64 at reset) with at most 16 frames of a port being
-  parsed, placement of each frame in the engine with the fewest started or
+  context shares (32 of 64 at reset), placement of each frame in the engine with the fewest started or
   waiting contexts, eight identical engines of eight contexts, each running a
   three-cycle step (key and compare, first-hit read, use of the entry) on
   three frames at once so that it completes one step per cycle, frames past
@@ -178,7 +177,13 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   and placement through log-depth byte shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
   and field extracts, length-field shifts, stacks that offset containers and
   header ids, every error code with a per-state policy (drop, continue, CPU),
-  the 32-step budget, reorder to per-port order, a bounded pause at a commit,
+  the 32-step budget, a reorder store per port (64 entries in 15 RAM macros,
+  addressed by the low bits of the sequence number) into which an engine's
+  output register writes each finished frame, so that a context is freed at
+  the end of its parse, a release order leaf that reads the head entry of
+  each port in sequence order, round-robin, one slot a cycle and never one
+  port twice in a row, with the release decided a cycle ahead of the store
+  read, a commit pause only until no old-epoch frame is still being parsed,
   pipeline time stamps and checksum records for an outer and an inner IP
   level.
 - Match-action stages, identical modules with the stage number on a port,
@@ -211,7 +216,14 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 Each figure names the make target that measured it and the revision of the
-RTL it ran on. Every row was measured on this landing's RTL (7650433).
+RTL it ran on. The rows were measured on 7650433, before the parser's reorder
+store, and `make targets` has not been run on this landing's RTL, so they
+describe the earlier parser (contexts held through the reorder wait). On this
+landing's RTL the two-stage top-level tests of `make test` passed, among them
+`tb_targets.latency` with its hit and miss comparison, but its figures were
+not kept. The store adds three cycles to a frame's path through the parser
+and one to a control slot's (the parser unit cases `test_latency` and
+`test_ctrl_slots`).
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
@@ -315,6 +327,7 @@ gave the same figures again.
 | `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | 7650433 |
 | `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 7650433 |
 | `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 7650433 |
+| `lgs_action_group` (four slots) | 36,869 | 0 | 678.4 | 33.1 | 0 | eb0fa79 |
 | `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 7650433 |
 | `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 7650433 |
 | `lgs_action` | 631,457 | not kept | 217.7 | 33.1 | not kept | 7650433 |
@@ -378,7 +391,7 @@ at:
 |---|---|
 | `lgs_port_in` | itself |
 | `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place` and eight `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
-| `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_slot`, `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
+| `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_group` (four operation slots that share the PHV input), `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
 | `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_csum` (twice), `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
 | `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
 
@@ -457,21 +470,43 @@ their times count from there.
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
 | `lgs_stage_out` | full size, 22% utilization, pins on M4 to M7 | | | | | | | | stopped in the second pass of detailed routing at 12.5 GB, with 20,449 violations after the first, to leave memory to another layout |
+| `lgs_ctrl_host` | full size, 8d7bd49 | 29,504 | 3,878 | 0.43 | +527.6 / 0 | +35.0 | 0 | 28,571 of 28,571 | met, 3,204 s and 8.88 GB with two router threads |
+| `lgs_deparse_emit` | full size, 8d7bd49 | 39,565 | 4,208 | 0.41 | +248.4 / 0 | +44.2 | 0 | 41,170 of 41,170 | met, 6,827 s and 11.7 GB with two router threads |
+| `lgs_ctrl_engine` | full size, 04e2331 | 31,271 | 4,242 | 0.42 | +521.0 / 0 | +35.2 | 0 | 29,898 of 29,898 | met, 3,787 s and 9.63 GB with two router threads |
+| `lgs_parse_order` | full size, 4ab15fe | 6,064 | 785 | 0.45 | +423.8 / 0 | +35.9 | 0 | 5,986 of 5,986 | met, 1,005 s and 3.67 GB |
+| `lgs_action_group` | full size, 40% utilization, pins on M4 to M7, 04e2331 | | 4,442 | 0.40 | | | | | stopped in the first pass of detailed routing at 12.7 GB, with 51,705 violations at 90% of the pass, to keep the machine out of memory |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
-The detailed router of this flow version needed 7 to 11 GB for the leaves
+The layouts of this landing ran with two router threads each (`NUM_CORES=2`),
+two side by side, because the router's memory grows with its thread count.
+The parser's new leaves other than `lgs_parse_order` were not laid out:
+`lgs_parse_finish` takes the results of its engine's eight contexts and
+`lgs_parse_reorder` those of the eight engines (about 30,000 input pins
+each), and `lgs_parse_arbiter` the read data of the four stores, so each is
+set by its pins and is a poor cut, like the action slot before it was grouped
+into `lgs_action_group`. The grouped action leaf still did not route at 40%
+utilization with pins on M4 to M7 (51,705 violations at 90% of the first
+pass), the second attempt at the action unit's leaf after the slot alone ran
+out of memory. The detailed router of this flow version needed 7 to 11 GB for the leaves
 of 20,000 to 30,000 cells here, so no more than two layouts can run beside
 each other on this machine. `lgs_deparse_lane` holds its own RAMs around the
 black box of `lgs_deparse_beat`, whose boundary model the layout target does
 not make, so it is not a leaf of `make pnr`.
 
-The reset check fails on the netlist of `lgs_deparse_beat`: its one output,
-`data_o`, is a data register without reset that loads only when the lane
-sends a beat, and the check, which flushes a leaf without control outputs
-with known inputs that send nothing, sees it unknown (1,085 of 1,100 samples).
-`lgs_deparse_lane` qualifies it with `tx_tvalid_o` from its own reset flop,
-but the check cannot tell such a qualified data output from a control one.
-The reset check passed on the other fourteen laid-out netlists (`lgs_deparse_ipsum`
+The reset check takes, per leaf, the data outputs that a valid qualifies,
+each with the valid and a reason (`QUALIFIED` in `dv/gl/reset_check.py`). A
+valid of the leaf itself is checked as a control output and its data while
+it is high. A valid of the parent is looked up in the parent's RTL and the
+data bits are counted, not checked. `data_o` of `lgs_deparse_beat` is listed,
+qualified by `tx_tvalid_o` of `lgs_deparse_lane` from the lane's own reset
+flop; on the earlier check, which took it for a control output, its netlist
+failed (1,085 unknown of 1,100 samples), and the new check has not been run
+on that netlist, which is not on this machine. The reset check passed on the
+netlists laid out in this landing (`lgs_ctrl_host` with 6 control outputs and
+32 bits fed by unreset state or RAM data, `lgs_deparse_emit` with 1 output
+known after a flush and 256 such bits, `lgs_ctrl_engine` with 3 control
+outputs and 688 such bits, `lgs_parse_order` with 4 control outputs and 283
+such bits), and earlier on fourteen others (`lgs_deparse_ipsum`
 with 1 control output and 2,120 output bits fed by unreset state or RAM data,
 `lgs_deparse_cfg`
 with 1 control output and 2 outputs set by reset, `lgs_deparse_build` with 4
@@ -501,24 +536,37 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: fifteen of the
-  34 leaves finished layout and met every target (see Layout), the reset
-  check fails on one of them (`lgs_deparse_beat`, a data output without
-  reset that the check's flush never loads), and the
-  others were not run on this RTL or did not finish. `lgs_action_slot` was
-  killed by the out-of-memory killer at 16 GB in detailed routing with 21
-  violations left, `lgs_salu` at depth 256 at 9.4 GB, and `lgs_xbar_slice`
-  left global-route overflow at 40% utilization. A full `make pnr` on this
-  machine takes many hours, with at most two layouts side by side. The
-  top-level gate-level check ran with the netlists of `lgs_port_in`,
-  `lgs_xbar_crc` and four deparser leaves only. `lgs_parse` misses the clock in `make synth` (see
-  below).
+- Release 1.0 is not declared. `make pnr` has not passed: nineteen of the 41 leaves
+  finished layout and met every target (see Layout), and the others were not
+  run on this RTL or did not finish. `lgs_action_group` did not route in its
+  first pass at 40% utilization (51,705 violations), the slot leaf it
+  replaces was killed by the out-of-memory killer at 16 GB, `lgs_salu` at
+  depth 256 at 9.4 GB, and `lgs_xbar_slice` left global-route overflow at 40%
+  utilization. The parser's finish, store and output leaves are set by their
+  pins (about 30,000 input pins for the finish and store leaves) and were not
+  laid out. The reset check of `lgs_deparse_beat` with its qualified data
+  output was not run on its netlist. A full `make pnr` on this machine takes
+  many hours, with at most two layouts side by side. The top-level gate-level
+  check takes every laid-out leaf that the two-stage build holds, but was not
+  run on this landing; it last passed with the netlists of `lgs_port_in`,
+  `lgs_xbar_crc` and four deparser leaves.
+- `make synth` was not run on this landing's parser: `lgs_parse_order`,
+  `_reorder`, `_finish`, `_arbiter`, `_dispatch`, `_fetch` and `_csum` are
+  now leaves of `lgs_parse`, and the 181.9 ps miss of `lgs_parse` below was
+  measured on the earlier arbiter, whose search over the 64 contexts is gone.
+  Neither `lgs_parse` nor `lgs_top` has a figure on this RTL.
+- The step-slot rule of the architecture (frames within their first eight
+  steps before later ones, a port's first-class frames within its share of
+  the step slots, a port's head frame first) is not in this landing's RTL.
+  Each engine still takes started frames within their first eight steps,
+  then new ones, then the rest. Dispatch still caps the frames of a port in
+  flight with its share register, where the parser format document has the
+  share cap the contexts a port holds and the store depth (64) cap the frames
+  in flight, so the store cases `test_in_flight_limit` and
+  `test_engines_finish_together` fail (listed in `dv/known_failures.txt`).
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
   `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
   `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
-  Only the `ARRAY` 0 variant of `lgs_salu` is synthesized and laid out; the
-  `ARRAY` 1 variant differs in its ECC unit code and one configuration
-  decode bit.
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
@@ -552,10 +600,10 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
   2,134 of 3,200 frames took 201 to 214 cycles. The latency target is stated
   for steady traffic (design review DR17).
-- The limit of 16 frames being parsed per port holds one port of frames of
-  16 steps or more below its line rate even when the other ports are idle
-  (about 0.21 frames per cycle with the earlier limit of 12; not measured at
-  16).
+- The share register caps the contexts a port holds (32 of the 64 at
+  reset, 16 in the tests), which holds one port of long frames below its
+  line rate even when the other ports are idle (about 0.21 frames per cycle
+  with an earlier limit of 12 frames; not measured on this RTL).
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
   `tb_targets.latency_bank_wait`, but that case, with good frames only, also
