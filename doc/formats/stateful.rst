@@ -376,12 +376,14 @@ update time and the rates, which are known only after the RAM read.
 Ports
 -----
 
-``lgs_salu`` has the parameters ``ARRAY`` (0 or 1) and ``DEPTH``.
+``lgs_salu`` has the parameter ``DEPTH``. The array number is a port, so one
+module serves both arrays of a stage.
 
 ===================  ===  =================  =====================================
 Port                 Dir  Width              Description
 ===================  ===  =================  =====================================
 ``stage_i``          in   4                  stage number, tied at the top level
+``array_i``          in   1                  array number, tied by the stage
 ``cfg_i``            in   ``lgs_cfg_wr_t``   configuration beats
 ``commit_i``         in   ``lgs_commit_t``   commit load
 ``commit_busy_o``    out  1                  shadow copy in progress
