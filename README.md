@@ -103,13 +103,17 @@ load. `make coverage` on this run: lines 98.7% (1,247 of 1,264 points),
 branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
 exclusions of `dv/coverage/exclusions.txt`.
 
-On eight cores with nothing else running, `.ci/run` passed on a clean clone
-of revision 64aaa7a (the same RTL, and the same tests but for that
-refactor) in 1,026 s (17 minutes), with
-6,808 s of processor time and a peak of 14.6 GB, choosing 5 jobs from the
-22 GB available. By target (wall, processor): test-top 1,024 s and 3,436 s,
-test-units 412 s and 1,344 s, mutants 596 s and 1,264 s, formal 219 s and
-414 s, lint 176 s and 160 s, elab 369 s and 188 s, coverage 2 s.
+On eight cores, `.ci/run` passed its 7 targets on a clean clone of revision
+9f9891e, whose tree differs from this landing in the README alone, in 1,208 s
+(20 minutes) with 6,508 s of processor time and a peak of 14.4 GB, choosing
+5 jobs from the 22 GB available, while parser unit tests of other work ran
+beside it. By target (wall, processor): test-top 944 s and 2,747 s (51
+items), test-units 1,081 s and 1,561 s (118 items), mutants 666 s and 1,339 s
+(30 drawn rows, 10 regression rows, 3 proofs), formal 230 s and 453 s (31
+proofs), lint 311 s and 179 s, elab 934 s and 227 s, coverage 3 s, with lines
+at 98.7% (1,287 of 1,304 points), branches at 99.4% (1,632 of 1,642) and 88
+of 88 cover points. The two-core measurement above was not repeated on this
+landing's tree, whose processor time is below that run's 7,945 s.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
@@ -474,6 +478,7 @@ their times count from there.
 | `lgs_deparse_emit` | full size, 8d7bd49 | 39,565 | 4,208 | 0.41 | +248.4 / 0 | +44.2 | 0 | 41,170 of 41,170 | met, 6,827 s and 11.7 GB with two router threads |
 | `lgs_ctrl_engine` | full size, 04e2331 | 31,271 | 4,242 | 0.42 | +521.0 / 0 | +35.2 | 0 | 29,898 of 29,898 | met, 3,787 s and 9.63 GB with two router threads |
 | `lgs_parse_order` | full size, 4ab15fe | 6,064 | 785 | 0.45 | +423.8 / 0 | +35.9 | 0 | 5,986 of 5,986 | met, 1,005 s and 3.67 GB |
+| `lgs_parse_fetch` | full size, 40% utilization, pins on M4 and M5, 4ab15fe | | | | | | | | stopped in pin placement: 4,246 pins against 4,004 positions; not run again with pins on M4 to M7 |
 | `lgs_action_group` | full size, 40% utilization, pins on M4 to M7, 04e2331 | | 4,442 | 0.40 | | | | | stopped in the first pass of detailed routing at 12.7 GB, with 51,705 violations at 90% of the pass, to keep the machine out of memory |
 
 The other leaves of the table in Synthesis were not laid out on this RTL.
