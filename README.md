@@ -172,7 +172,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   the payload reader expects while that bank is being written).
 - Parser with registered inputs and outputs, round-robin admission under
   lane credits (64 per lane up to eight stages, 128 above) and per-port
-  context shares (32 of 64 at reset), placement of each frame in the engine with the fewest started or
+  per-port shares of frames in flight (32 at reset) with at most 16 frames
+  of a port being parsed, placement of each frame in the engine with the fewest started or
   waiting contexts, eight identical engines of eight contexts, each running a
   three-cycle step (key and compare, first-hit read, use of the entry) on
   three frames at once so that it completes one step per cycle, frames past
@@ -565,10 +566,12 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   the step slots, a port's head frame first) is not in this landing's RTL.
   Each engine still takes started frames within their first eight steps,
   then new ones, then the rest. Dispatch still caps the frames of a port in
-  flight with its share register, where the parser format document has the
-  share cap the contexts a port holds and the store depth (64) cap the frames
-  in flight, so the store cases `test_in_flight_limit` and
-  `test_engines_finish_together` fail (listed in `dv/known_failures.txt`).
+  flight with its share register and stops a port at 16 frames being parsed,
+  where the parser format document has the share cap the contexts a port
+  holds, the store depth (64) cap the frames in flight and no 16-frame limit.
+  So the store case `test_in_flight_limit` stops at the share (24 frames in
+  flight instead of 64) and `test_engines_finish_together` at the 16-frame
+  limit (both listed in `dv/known_failures.txt`).
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
   `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
   `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
@@ -605,10 +608,10 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
   2,134 of 3,200 frames took 201 to 214 cycles. The latency target is stated
   for steady traffic (design review DR17).
-- The share register caps the contexts a port holds (32 of the 64 at
-  reset, 16 in the tests), which holds one port of long frames below its
-  line rate even when the other ports are idle (about 0.21 frames per cycle
-  with an earlier limit of 12 frames; not measured on this RTL).
+- The limit of 16 frames being parsed per port holds one port of frames of
+  16 steps or more below its line rate even when the other ports are idle
+  (about 0.21 frames per cycle with the earlier limit of 12; not measured at
+  16).
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
   `tb_targets.latency_bank_wait`, but that case, with good frames only, also
