@@ -182,8 +182,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   and placement through log-depth byte shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
   and field extracts, length-field shifts, stacks that offset containers and
   header ids, every error code with a per-state policy (drop, continue, CPU),
-  the 32-step budget, a reorder store per port (64 entries in 15 RAM macros,
-  addressed by the low bits of the sequence number) into which an engine's
+  the 32-step budget, a reorder store per port (64 entries behind the
+  single-port RAM wrapper, addressed by the low bits of the sequence number) into which an engine's
   output register writes each finished frame, so that a context is freed at
   the end of its parse, a release order leaf that reads the head entry of
   each port in sequence order, round-robin, one slot a cycle and never one
@@ -322,6 +322,7 @@ gave the same figures again.
 | `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 7650433 |
 | `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 7650433 |
 | `lgs_parse_engine` (eight contexts) | 416,716 | 0 | 238.6 | 73.3 | 0 | 7650433 |
+| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | 4ab15fe |
 | `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 7650433 |
 | `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 7650433 |
 | `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 7650433 |
@@ -561,6 +562,10 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   now leaves of `lgs_parse`, and the 181.9 ps miss of `lgs_parse` below was
   measured on the earlier arbiter, whose search over the 64 contexts is gone.
   Neither `lgs_parse` nor `lgs_top` has a figure on this RTL.
+- The RAM wrapper maps each reorder store onto 60 `fakeram7_128x64` macros,
+  the smallest tiling by macro area (20,640 against 22,755 um2), where the
+  architecture's memory table has 15 `fakeram7_64x256`. The finish,
+  reorder and output leaves of the parser were synthesized without timing.
 - The step-slot rule of the architecture (frames within their first eight
   steps before later ones, a port's first-class frames within its share of
   the step slots, a port's head frame first) is not in this landing's RTL.
