@@ -322,7 +322,7 @@ gave the same figures again.
 | `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 7650433 |
 | `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 7650433 |
 | `lgs_parse_engine` (eight contexts) | 416,716 | 0 | 238.6 | 73.3 | 0 | 7650433 |
-| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | 4ab15fe |
+| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | not kept | 4ab15fe |
 | `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 7650433 |
 | `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 7650433 |
 | `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 7650433 |
