@@ -4,24 +4,27 @@ module lgs_parse_step
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   alloc_valid_i,
-    input  logic                [      LocalW-1:0] alloc_ctx_i,
-    input  lgs_parse_init_t                        init_i,
-    input  lgs_parse_ctx_view_t [CtxPerEngine-1:0] view_i,
+    input  logic                                                    clk_i,
+    input  logic                                                    rst_ni,
+    input  logic                                                    alloc_valid_i,
+    input  logic                [      LocalW-1:0]                  alloc_ctx_i,
+    input  lgs_parse_init_t                                         init_i,
+    input  lgs_parse_ctx_view_t [CtxPerEngine-1:0]                  view_i,
     // only the context and the valid of the key cycle are needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  lgs_parse_key_t                         key_i,
+    input  lgs_parse_key_t                                          key_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lgs_parse_read_t                        read_i,
-    input  logic                                   kill_i,
-    input  logic                [      LocalW-1:0] kill_ctx_i,
-    output logic                                   pick_valid_o,
-    output logic                [      LocalW-1:0] pick_o,
-    output lgs_parse_loop_t     [CtxPerEngine-1:0] loop_o,
-    output logic                [CtxPerEngine-1:0] late_o,
-    output lgs_parse_step_t                        step_o
+    input  lgs_parse_read_t                                         read_i,
+    input  logic                                                    kill_i,
+    input  logic                [      LocalW-1:0]                  kill_ctx_i,
+    input  logic                [    NumPorts-1:0][       SeqW-1:0] head_seq_i,
+    input  logic                [    NumPorts-1:0]                  over_share_i,
+    output logic                                                    pick_valid_o,
+    output logic                [      LocalW-1:0]                  pick_o,
+    output lgs_parse_loop_t     [CtxPerEngine-1:0]                  loop_o,
+    output logic                [CtxPerEngine-1:0]                  late_o,
+    output logic                [    NumPorts-1:0][EngineSlotW-1:0] first_o,
+    output lgs_parse_step_t                                         step_o
 );
 
   lgs_parse_loop_t   [CtxPerEngine-1:0] loop_q;
@@ -98,44 +101,146 @@ module lgs_parse_step
   end
 
   // next key cycle, chosen one cycle ahead. a context is out while it is in the key or the
-  // read cycle, or in the use cycle with its last step. started frames go first, so at most
-  // one short frame per step slot is in progress and a new frame only fills a free slot.
-  // a frame past YieldSteps steps yields its slot to every other frame, so that a frame
-  // running to the budget only takes steps that shorter frames leave unused
-  logic [CtxPerEngine-1:0] long_frame;
-  logic [CtxPerEngine-1:0] late_q;
-  logic [CtxPerEngine-1:0] free;
-  logic [CtxPerEngine-1:0] free_short;
-  logic [CtxPerEngine-1:0] free_new;
-  logic [CtxPerEngine-1:0] cand;
-  logic                    next_valid;
-  logic [      LocalW-1:0] next;
+  // read cycle, or in the use cycle with its last step. the free contexts are ranked by tier
+  // (within the first YieldSteps steps and the port's step share, within them but over the
+  // share, past them), then the port's head frame, then started before new, and round-robin
+  // among equals. started frames go first so that a new frame only fills a free slot
+  localparam int unsigned NumRanks = 12;
+  localparam int unsigned RankW = $clog2(NumRanks);
+
+  logic [CtxPerEngine-1:0]                   first_class;
+  logic [CtxPerEngine-1:0]                   long_frame;
+  logic [CtxPerEngine-1:0]                   head_q;
+  logic [CtxPerEngine-1:0]                   late_q;
+  logic [CtxPerEngine-1:0]                   free;
+  logic [CtxPerEngine-1:0]                   in_use;
+  logic [CtxPerEngine-1:0][             1:0] tier;
+  logic [CtxPerEngine-1:0][       RankW-1:0] rank;
+  logic [    NumRanks-1:0][CtxPerEngine-1:0] rank_mask;
+  logic [CtxPerEngine-1:0]                   ahead;
+  logic                                      ending;
+  logic                                      stay_valid;
+  logic [      LocalW-1:0]                   stay;
+  logic                                      leave_valid;
+  logic [      LocalW-1:0]                   leave;
+  logic                                      next_valid;
+  logic [      LocalW-1:0]                   next;
+
+  function automatic logic [LocalW:0] choose(logic [CtxPerEngine-1:0] open,
+                                             logic [NumRanks-1:0][CtxPerEngine-1:0] ranks,
+                                             logic [CtxPerEngine-1:0] from_rr);
+    logic [CtxPerEngine-1:0] cand;
+    logic [      LocalW-1:0] index;
+    cand = '0;
+    for (int k = NumRanks - 1; k >= 0; k--) begin
+      if ((open & ranks[k]) != '0) cand = open & ranks[k];
+    end
+    index = '0;
+    for (int i = CtxPerEngine - 1; i >= 0; i--) begin
+      if (cand[i]) index = LocalW'(i);
+    end
+    for (int i = CtxPerEngine - 1; i >= 0; i--) begin
+      if (cand[i] && from_rr[i]) index = LocalW'(i);
+    end
+    return {cand != '0, index};
+  endfunction
 
   always_comb begin
     for (int l = 0; l < CtxPerEngine; l++) begin
+      first_class[l] = !term_q[l] && (loop_q[l].steps < StepW'(YieldSteps));
       long_frame[l] = started_q[l] && !term_q[l] && (loop_q[l].steps >= StepW'(YieldSteps));
       free[l] = view_i[l].ready && !term_q[l] &&
           !(kill_i && (kill_ctx_i == LocalW'(l))) &&
           !(pick_valid_q && (pick_q == LocalW'(l))) &&
-          !(key_i.valid && (key_i.ctx == LocalW'(l))) &&
-          !(step_d.valid && step_d.last && (uc == LocalW'(l)));
+          !(key_i.valid && (key_i.ctx == LocalW'(l)));
+      in_use[l] = uc == LocalW'(l);
+      ahead[l] = LocalW'(l) >= rr_q;
     end
-    free_short = free & started_q & ~long_frame;
-    free_new   = free & ~started_q;
-    if (free_short != '0) begin
-      cand = free_short;
-    end else if (free_new != '0) begin
-      cand = free_new;
+
+    // rank
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      if (long_frame[l]) begin
+        tier[l] = 2'd2;
+      end else if (over_share_i[view_i[l].port]) begin
+        tier[l] = 2'd1;
+      end else begin
+        tier[l] = 2'd0;
+      end
+      rank[l] = {tier[l], !head_q[l], !started_q[l]};
+    end
+    for (int k = 0; k < NumRanks; k++) begin
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        rank_mask[k][l] = rank[l] == RankW'(k);
+      end
+    end
+
+    // both picks are made, with and without the context of the use cycle, and its last-step
+    // flag only selects between them, to keep the use of the entry off the pick path
+    ending = step_d.valid && step_d.last;
+    {stay_valid, stay} = choose(free, rank_mask, ahead);
+    {leave_valid, leave} = choose(free & ~in_use, rank_mask, ahead);
+    next_valid = ending ? leave_valid : stay_valid;
+    next = ending ? leave : stay;
+  end
+
+  // a frame is late from LateSteps steps on and once it has ended. the flag is set from the
+  // state after this cycle's step, so that it is current when dispatch, which registers it
+  // again, reads it
+  logic [CtxPerEngine-1:0] late_d;
+
+  always_comb begin
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      if (step_d.valid && read_i.hit && in_use[l]) begin
+        late_d[l] = cv.steps >= StepW'(LateSteps - 1);
+      end else begin
+        late_d[l] = started_q[l] && (loop_q[l].steps >= StepW'(LateSteps));
+      end
+      if (term_q[l] || (ending && in_use[l]) || (kill_i && (kill_ctx_i == LocalW'(l)))) begin
+        late_d[l] = 1'b1;
+      end
+      if (alloc_valid_i && (alloc_ctx_i == LocalW'(l))) begin
+        late_d[l] = 1'b0;
+      end
+    end
+  end
+
+  // first-class contexts in the key, read and use cycles of the next cycle, by port. they are
+  // counted from the pick rather than from the stages, which saves a cycle of the lag that the
+  // step share has through dispatch
+  logic [CtxPerEngine-1:0]                  first_next;
+  logic [    NumPorts-1:0][EngineSlotW-1:0] first_base;
+  logic [    NumPorts-1:0]                  first_pick;
+  logic [    NumPorts-1:0][EngineSlotW-1:0] first_q;
+
+  always_comb begin
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      first_next[l] = first_class[l] && !(step_d.valid && read_i.hit && in_use[l] &&
+                                          (cv.steps == StepW'(YieldSteps - 1)));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      first_base[p] = '0;
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        first_base[p] = first_base[p] + EngineSlotW'(
+            ((pick_valid_q && (pick_q == LocalW'(l))) ||
+             (key_i.valid && (key_i.ctx == LocalW'(l)))) &&
+            first_class[l] && (view_i[l].port == PortW'(p)));
+      end
+      first_pick[p] = next_valid && first_next[next] && (view_i[next].port == PortW'(p));
+    end
+  end
+
+  // the head match is one cycle old, to keep the sequence compare off the pick path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      first_q <= '0;
     end else begin
-      cand = free;
-    end
-    next_valid = |cand;
-    next       = '0;
-    for (int i = CtxPerEngine - 1; i >= 0; i--) begin
-      if (cand[i]) next = LocalW'(i);
-    end
-    for (int i = CtxPerEngine - 1; i >= 0; i--) begin
-      if (cand[i] && (LocalW'(i) >= rr_q)) next = LocalW'(i);
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        head_q[l] <= view_i[l].seq == head_seq_i[view_i[l].port];
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        first_q[p] <= first_base[p] + EngineSlotW'(first_pick[p]);
+      end
     end
   end
 
@@ -151,7 +256,7 @@ module lgs_parse_step
       late_q       <= '0;
     end else begin
       for (int l = 0; l < CtxPerEngine; l++) begin
-        late_q[l] <= started_q[l] && !term_q[l] && (loop_q[l].steps >= StepW'(LateSteps));
+        late_q[l] <= late_d[l];
       end
       pick_valid_q <= next_valid;
       pick_q       <= next;
@@ -197,6 +302,7 @@ module lgs_parse_step
   assign pick_o       = pick_q;
   assign loop_o       = loop_q;
   assign late_o       = late_q;
+  assign first_o      = first_q;
   assign step_o       = step_q;
 
   `LGS_ASSERT_NEVER(PickInRead_A, pick_valid_q && key_i.valid && (pick_q == key_i.ctx), clk_i,
@@ -207,5 +313,35 @@ module lgs_parse_step
                     !rst_ni)
   `LGS_ASSERT_NEVER(BudgetOverrun_A, step_d.valid && (cv.steps >= StepW'(ParseBudget)), clk_i,
                     !rst_ni)
+
+`ifndef SYNTHESIS
+  logic [CtxPerEngine-1:0]                   open;
+  logic [CtxPerEngine-1:0]                   outranks;
+  logic [    NumPorts-1:0][CtxPerEngine-1:0] head_ready;
+  logic [CtxPerEngine-1:0]                   stepping;
+
+  always_comb begin
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      stepping[l] = (next_valid && (next == LocalW'(l))) ||
+          (pick_valid_q && (pick_q == LocalW'(l))) || (key_i.valid && (key_i.ctx == LocalW'(l)));
+    end
+    open = ending ? free & ~in_use : free;
+    for (int l = 0; l < CtxPerEngine; l++) begin
+      outranks[l] = open[l] && (rank[l] < rank[next]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        head_ready[p][l] = view_i[l].ready && head_q[l] && (view_i[l].port == PortW'(p));
+      end
+    end
+  end
+`endif
+
+  `LGS_ASSERT_NEVER(PickIdle_A, (open != '0) && !next_valid, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(PickOutranked_A, next_valid && (outranks != '0), clk_i, !rst_ni)
+  `LGS_ASSERT(StageCount_A, $countones(stepping) <= StepSlots, clk_i, !rst_ni)
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
+    `LGS_ASSERT(OneHead_A, $onehot0(head_ready[p]), clk_i, !rst_ni)
+  end
 
 endmodule
