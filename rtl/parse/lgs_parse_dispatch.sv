@@ -6,34 +6,36 @@ module lgs_parse_dispatch
 #(
     parameter int unsigned NUM_STAGES = NumStagesDefault
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        enable_i,
-    input  lgs_frame_desc_t  [NumPorts-1:0]             desc_i,
-    input  logic             [NumPorts-1:0]             desc_valid_i,
-    output logic             [NumPorts-1:0]             desc_pop_o,
-    input  logic             [NumPorts-1:0]             credit_return_i,
-    input  logic                                        epoch_i,
-    input  logic             [   TimeW-1:0]             time_i,
+    input  logic                                                             clk_i,
+    input  logic                                                             rst_ni,
+    input  logic                                                             enable_i,
+    input  lgs_frame_desc_t  [  NumPorts-1:0]                                desc_i,
+    input  logic             [  NumPorts-1:0]                                desc_valid_i,
+    output logic             [  NumPorts-1:0]                                desc_pop_o,
+    input  logic             [  NumPorts-1:0]                                credit_return_i,
+    input  logic                                                             epoch_i,
+    input  logic             [     TimeW-1:0]                                time_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // the parser keeps one active copy and copies it at parse_load, not at load
-    input  lgs_commit_t                                 commit_i,
+    input  lgs_commit_t                                                      commit_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                        commit_busy_o,
-    output logic                                        copy_o,
-    input  logic             [NumPorts-1:0][ShareW-1:0] share_i,
-    input  logic             [  NumCtx-1:0]             ctx_active_i,
-    input  logic             [  NumCtx-1:0]             ctx_done_i,
-    input  logic             [  NumCtx-1:0]             ctx_late_i,
-    input  logic             [  NumCtx-1:0][ PortW-1:0] ctx_port_i,
-    input  logic                                        release_valid_i,
-    input  logic             [   PortW-1:0]             release_port_i,
-    output logic                                        admit_valid_o,
-    output logic             [ EngineW-1:0]             admit_engine_o,
-    output logic             [  LocalW-1:0]             admit_local_o,
-    output logic             [    TagW-1:0]             admit_tag_o,
-    output lgs_parse_admit_t                            admit_o,
-    output logic                                        admit_bank_o
+    output logic                                                             commit_busy_o,
+    output logic                                                             copy_o,
+    input  logic             [  NumPorts-1:0][  ShareW-1:0]                  share_i,
+    input  logic             [    NumCtx-1:0]                                ctx_active_i,
+    input  logic             [    NumCtx-1:0]                                ctx_done_i,
+    input  logic             [    NumCtx-1:0]                                ctx_late_i,
+    input  logic             [    NumCtx-1:0][   PortW-1:0]                  ctx_port_i,
+    input  logic                                                             release_valid_i,
+    input  logic             [     PortW-1:0]                                release_port_i,
+    input  logic             [NumEngines-1:0][NumPorts-1:0][EngineSlotW-1:0] first_i,
+    output logic             [  NumPorts-1:0]                                over_share_o,
+    output logic                                                             admit_valid_o,
+    output logic             [   EngineW-1:0]                                admit_engine_o,
+    output logic             [    LocalW-1:0]                                admit_local_o,
+    output logic             [      TagW-1:0]                                admit_tag_o,
+    output lgs_parse_admit_t                                                 admit_o,
+    output logic                                                             admit_bank_o
 );
 
   typedef enum logic [1:0] {
@@ -49,6 +51,7 @@ module lgs_parse_dispatch
   logic                                          busy_q;
   logic            [NumPorts-1:0][  CreditW-1:0] credit_q;
   logic            [NumPorts-1:0][CtxCountW-1:0] in_use_q;
+  logic            [NumPorts-1:0][InFlightW-1:0] in_flight_q;
   logic            [NumPorts-1:0][     SeqW-1:0] seq_q;
 
   // inputs are registered, so a popped descriptor is still seen for two cycles after the
@@ -111,39 +114,83 @@ module lgs_parse_dispatch
   assign copy_o        = (state_q == DispDrain) && empty;
 
   // engine choice: the fewest contexts started or waiting to start, among engines with a free
-  // context and fewer than two per step slot. a frame that has taken LateSteps steps is not
-  // counted, because it gives up its step slot within two more steps, by ending or yielding
-  logic [    NumCtx-1:0]              taken_ctx;
-  logic [NumEngines-1:0][  LoadW-1:0] engine_load;
-  logic [NumEngines-1:0]              engine_ok;
-  logic [NumEngines-1:0][    LoadW:0] tree_load;
-  logic [NumEngines-1:0][EngineW-1:0] tree_idx;
-  logic [   EngineW-1:0]              engine_pick;
-  logic [    LocalW-1:0]              local_pick;
-  logic                               ctx_ok;
+  // context and fewer than two per step slot. a frame that has taken LateSteps steps or has
+  // ended is not counted, because it gives up its step slot within two more steps.
+  // a tie goes to the engine that holds fewer contexts, then to the lower engine, so that long
+  // frames spread out and every engine has one to take its spare steps
+  localparam int unsigned PlaceKeyW = 1 + LoadW + LocalCountW;
+
+  logic [    NumCtx-1:0]                  active_q;
+  logic                                   prior_valid_q;
+  logic [      CtxW-1:0]                  prior_flat_q;
+  logic [NumEngines-1:0][LocalCountW-1:0] load_d;
+  logic [NumEngines-1:0][LocalCountW-1:0] load_q;
+  logic [NumEngines-1:0][LocalCountW-1:0] held_d;
+  logic [NumEngines-1:0][LocalCountW-1:0] held_q;
+  logic [    NumCtx-1:0]                  taken_ctx;
+  logic [NumEngines-1:0][      LoadW-1:0] engine_load;
+  logic [NumEngines-1:0][LocalCountW-1:0] engine_held;
+  logic [NumEngines-1:0]                  engine_ok;
+  logic [NumEngines-1:0][  PlaceKeyW-1:0] tree_load;
+  logic [NumEngines-1:0][    EngineW-1:0] tree_idx;
+  logic [   EngineW-1:0]                  engine_pick;
+  logic [    LocalW-1:0]                  local_pick;
+  logic                                   ctx_ok;
+
+  // the counts are taken from the context flags a cycle ahead and registered, to keep the
+  // context outputs and the counting off the admission path. a context is active in the flags
+  // two cycles after its admission is decided, so the admission in flight in the counting
+  // cycle is counted there and the one in flight in the choosing cycle is added at the choice
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      load_d[e] = LocalCountW'(admit_valid_q && (admit_engine_q == EngineW'(e)));
+      held_d[e] = load_d[e];
+      for (int l = 0; l < CtxPerEngine; l++) begin
+        load_d[e] = load_d[e] + LocalCountW'(ctx_active_i[e*CtxPerEngine+l] &&
+                                             !ctx_done_i[e*CtxPerEngine+l] &&
+                                             !ctx_late_i[e*CtxPerEngine+l]);
+        held_d[e] = held_d[e] + LocalCountW'(ctx_active_i[e*CtxPerEngine+l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= '0;
+      prior_valid_q <= 1'b0;
+      prior_flat_q  <= '0;
+      load_q        <= '0;
+      held_q        <= '0;
+    end else begin
+      active_q      <= ctx_active_i;
+      prior_valid_q <= admit_valid_q;
+      prior_flat_q  <= admit_flat_q;
+      load_q        <= load_d;
+      held_q        <= held_d;
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NumCtx; c++) begin
-      taken_ctx[c] = ctx_active_i[c] || (admit_valid_q && (admit_flat_q == CtxW'(c)));
+      taken_ctx[c] = active_q[c] || (admit_valid_q && (admit_flat_q == CtxW'(c))) ||
+          (prior_valid_q && (prior_flat_q == CtxW'(c)));
     end
     for (int e = 0; e < NumEngines; e++) begin
       logic [LocalCountW-1:0] count;
-      logic                   spare;
-      count = '0;
-      spare = 1'b0;
-      for (int l = 0; l < CtxPerEngine; l++) begin
-        count = count + LocalCountW'(taken_ctx[e*CtxPerEngine+l] && !ctx_done_i[e*CtxPerEngine+l] &&
-                                     !ctx_late_i[e*CtxPerEngine+l]);
-        spare |= !taken_ctx[e*CtxPerEngine+l];
-      end
+      logic                   fresh;
+      fresh = admit_valid_q && (admit_engine_q == EngineW'(e));
+      count = load_q[e] + LocalCountW'(fresh);
+      engine_held[e] = held_q[e] + LocalCountW'(fresh);
       engine_load[e] = (count > LocalCountW'(EngineLoadMax)) ? LoadW'(EngineLoadMax) : LoadW'(count);
-      engine_ok[e] = spare && (count < LocalCountW'(EngineLoadMax));
+      engine_ok[e] = (engine_held[e] < LocalCountW'(CtxPerEngine)) &&
+          (count < LocalCountW'(EngineLoadMax));
     end
 
-    // minimum tree, the lower engine wins a tie, an engine that cannot take a frame is last
+    // minimum tree, an engine that cannot take a frame is last
     for (int e = 0; e < NumEngines; e++) begin
-      tree_load[e] = engine_ok[e] ? {1'b0, engine_load[e]} : {1'b1, LoadW'(0)};
-      tree_idx[e]  = EngineW'(e);
+      tree_load[e] = engine_ok[e] ? {1'b0, engine_load[e], engine_held[e]} :
+          {1'b1, (PlaceKeyW - 1)'(0)};
+      tree_idx[e] = EngineW'(e);
     end
     for (int width = NumEngines; width > 1; width = width / 2) begin
       for (int i = 0; i < width / 2; i++) begin
@@ -157,7 +204,7 @@ module lgs_parse_dispatch
       end
     end
     engine_pick = tree_idx[0];
-    ctx_ok      = !tree_load[0][LoadW];
+    ctx_ok      = !tree_load[0][PlaceKeyW-1];
     local_pick  = '0;
     for (int l = CtxPerEngine - 1; l >= 0; l--) begin
       if (!taken_ctx[int'(engine_pick)*CtxPerEngine+l]) local_pick = LocalW'(l);
@@ -167,30 +214,45 @@ module lgs_parse_dispatch
   logic [NumPorts-1:0] taken;
   logic [NumPorts-1:0] released;
 
-  // frames of each port still parsing, counted one cycle late. the two cycles that a port sits
-  // out after an admission cover the lag
-  logic [NumPorts-1:0][CtxCountW-1:0] parsing_d;
-  logic [NumPorts-1:0][CtxCountW-1:0] parsing_q;
+  // contexts held by each port, counted one cycle late. the two cycles that a port sits out
+  // after an admission cover the lag and the admission not yet counted
+  logic [NumPorts-1:0][CtxCountW-1:0] held;
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      parsing_d[p] = '0;
+      held[p] = CtxCountW'(admit_valid_q && (admit_q.port == PortW'(p)));
       for (int c = 0; c < NumCtx; c++) begin
-        parsing_d[p] = parsing_d[p] + CtxCountW'(ctx_active_i[c] && !ctx_done_i[c] &&
-                                                  (ctx_port_i[c] == PortW'(p)));
+        held[p] = held[p] + CtxCountW'(ctx_active_i[c] && (ctx_port_i[c] == PortW'(p)));
       end
-      parsing_d[p] = parsing_d[p] + CtxCountW'(admit_valid_q && (admit_q.port == PortW'(p))) +
-          CtxCountW'(taken[p]);
+    end
+  end
+
+  // step share
+  logic [NumPorts-1:0][SlotCountW-1:0] first_count;
+  logic [NumPorts-1:0]                 over_share_q;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      first_count[p] = '0;
+      for (int e = 0; e < NumEngines; e++) begin
+        first_count[p] = first_count[p] + SlotCountW'(first_i[e][p]);
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parsing_q <= '0;
+      in_use_q     <= '0;
+      over_share_q <= '0;
     end else begin
-      parsing_q <= parsing_d;
+      in_use_q <= held;
+      for (int p = 0; p < NumPorts; p++) begin
+        over_share_q[p] <= first_count[p] >= SlotCountW'(PortStepShare);
+      end
     end
   end
+
+  assign over_share_o = over_share_q;
 
   // port choice
   logic [NumPorts-1:0] eligible;
@@ -201,10 +263,9 @@ module lgs_parse_dispatch
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       eligible[p] = enable_q && (state_q == DispRun) && !commit_i.parse_load && desc_valid_q[p] &&
-                    ctx_ok &&
                     (credit_q[p] != '0) &&
+                    (in_flight_q[p] < InFlightW'(ReorderDepth)) &&
                     (in_use_q[p] < CtxCountW'(share_i[p])) &&
-                    (parsing_q[p] < CtxCountW'(PortParseMax)) &&
                     !recent1_q[p] && !recent2_q[p];
     end
   end
@@ -220,7 +281,9 @@ module lgs_parse_dispatch
       .gnt_idx_o(grant_idx)
   );
 
-  assign admit = |eligible;
+  // the port is chosen beside the engine, not after it, to keep the engine choice off the port
+  // arbiter
+  assign admit = ctx_ok && (eligible != '0);
 
   // per-port counters
   always_comb begin
@@ -235,7 +298,7 @@ module lgs_parse_dispatch
       for (int p = 0; p < NumPorts; p++) begin
         credit_q[p] <= CreditW'(Credits);
       end
-      in_use_q       <= '0;
+      in_flight_q    <= '0;
       seq_q          <= '0;
       recent1_q      <= '0;
       recent2_q      <= '0;
@@ -248,7 +311,7 @@ module lgs_parse_dispatch
     end else begin
       for (int p = 0; p < NumPorts; p++) begin
         credit_q[p] <= credit_q[p] - CreditW'(taken[p]) + CreditW'(credit_return_i[p]);
-        in_use_q[p] <= in_use_q[p] + CtxCountW'(taken[p]) - CtxCountW'(released[p]);
+        in_flight_q[p] <= in_flight_q[p] + InFlightW'(taken[p]) - InFlightW'(released[p]);
         if (taken[p]) seq_q[p] <= seq_q[p] + 1'b1;
       end
       recent1_q          <= taken;
@@ -281,14 +344,18 @@ module lgs_parse_dispatch
         CreditOverReturn_A,
         credit_return_i[p] && (credit_q[p] == CreditW'(Credits)) && !(admit && grant[p]), clk_i,
         !rst_ni)
-    `LGS_ASSERT(ParsingMax_A, parsing_q[p] <= CtxCountW'(PortParseMax), clk_i, !rst_ni)
-    `LGS_ASSERT_NEVER(InUseUnderflow_A,
-                      release_valid_i && (release_port_i == PortW'(p)) && (in_use_q[p] == '0),
+    `LGS_ASSERT(InFlightMax_A, in_flight_q[p] <= InFlightW'(ReorderDepth), clk_i, !rst_ni)
+    `LGS_ASSERT_NEVER(InFlightUnderflow_A,
+                      release_valid_i && (release_port_i == PortW'(p)) && (in_flight_q[p] == '0),
                       clk_i, !rst_ni)
+    `LGS_ASSERT(HeldCounted_A, in_use_q[p] + CtxCountW'(recent1_q[p]) >= held[p], clk_i, !rst_ni)
   end
   `LGS_ASSERT_NEVER(CreditUnderflow_A, admit && (credit_q[grant_idx] == '0), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(PopEmpty_A, (desc_pop_o & ~desc_valid_i) != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(AdmitBusyCtx_A, admit_valid_q && ctx_active_i[admit_flat_q], clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(PickTaken_A,
+                    admit && taken_ctx[int'(engine_pick)*CtxPerEngine+int'(local_pick)], clk_i,
+                    !rst_ni)
   `LGS_ASSERT_INIT(EnginesPowerOfTwo_A, (NumEngines & (NumEngines - 1)) == 0)
   `LGS_ASSERT_INIT(CreditsFit_A, Credits <= LaneCreditsMax)
   `LGS_ASSERT_INIT(LoadFits_A, EngineLoadMax <= CtxPerEngine)
