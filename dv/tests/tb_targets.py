@@ -410,11 +410,13 @@ async def latency_eight_step_three_ports(dut):
     assert not failures, "\n".join(failures)
 
 
-# one budget frame in 200 on port 3, and eight-step frames on ports 0 to 2 that go on after
-# port 3 ends, so that every frame of port 3 leaves while the other ports are at line rate
+# One budget frame in 200 on port 3, and eight-step frames on ports 0 to 2 that go on after
+# port 3 ends, so that every frame of port 3 leaves while the other ports are at line rate. The
+# tail covers about twice the stated cost of the eight long frames (29 extra steps of three
+# cycles each, about 22 slots a frame).
 SPARSE_BUDGET_SPACING = 200
 SPARSE_BUDGET_FRAMES = 8
-NEIGHBOUR_TAIL = 200
+NEIGHBOUR_TAIL = 400
 LAG_SPAN = 40
 LAG_SETTLE = 10
 WARM_UP = 20
