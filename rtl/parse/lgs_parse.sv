@@ -74,18 +74,20 @@ module lgs_parse
   );
 
   // admission
-  logic                                       admit_valid;
-  logic             [    TagW-1:0]            admit_tag;
-  logic             [ EngineW-1:0]            admit_engine;
-  logic             [  LocalW-1:0]            admit_local;
-  lgs_parse_admit_t                           admit;
-  logic             [  NumCtx-1:0]            ctx_active;
-  logic             [  NumCtx-1:0]            ctx_done;
-  logic             [  NumCtx-1:0]            ctx_late;
-  logic             [  NumCtx-1:0][PortW-1:0] ctx_port;
-  logic                                       release_valid;
-  logic             [   PortW-1:0]            release_port;
-  logic             [NumPorts-1:0][ SeqW-1:0] head_seq;
+  logic                                                             admit_valid;
+  logic             [      TagW-1:0]                                admit_tag;
+  logic             [   EngineW-1:0]                                admit_engine;
+  logic             [    LocalW-1:0]                                admit_local;
+  lgs_parse_admit_t                                                 admit;
+  logic             [    NumCtx-1:0]                                ctx_active;
+  logic             [    NumCtx-1:0]                                ctx_done;
+  logic             [    NumCtx-1:0]                                ctx_late;
+  logic             [    NumCtx-1:0][   PortW-1:0]                  ctx_port;
+  logic                                                             release_valid;
+  logic             [     PortW-1:0]                                release_port;
+  logic             [  NumPorts-1:0][    SeqW-1:0]                  head_seq;
+  logic             [  NumPorts-1:0]                                over_share;
+  logic             [NumEngines-1:0][NumPorts-1:0][EngineSlotW-1:0] first;
 
   lgs_parse_dispatch #(
       .NUM_STAGES(NUM_STAGES)
@@ -109,6 +111,8 @@ module lgs_parse
       .ctx_port_i     (ctx_port),
       .release_valid_i(release_valid),
       .release_port_i (release_port),
+      .first_i        (first),
+      .over_share_o   (over_share),
       .admit_valid_o  (admit_valid),
       .admit_engine_o (admit_engine),
       .admit_local_o  (admit_local),
@@ -168,6 +172,9 @@ module lgs_parse
         .late_o        (ctx_late[e*CtxPerEngine+:CtxPerEngine]),
         .port_o        (ctx_port[e*CtxPerEngine+:CtxPerEngine]),
         .free_o        (ctx_free[e*CtxPerEngine+:CtxPerEngine]),
+        .head_seq_i    (head_seq),
+        .over_share_i  (over_share),
+        .first_o       (first[e]),
         .offer_o       (offer[e]),
         .result_o      (result[e]),
         .taken_i       (taken[e])
