@@ -172,12 +172,15 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   the payload reader expects while that bank is being written).
 - Parser with registered inputs and outputs, round-robin admission under
   lane credits (64 per lane up to eight stages, 128 above) and per-port
-  per-port shares of frames in flight (32 at reset) with at most 16 frames
-  of a port being parsed, placement of each frame in the engine with the fewest started or
+  per-port context shares (32 of 64 at reset), at most 64 frames of a port
+  in flight, placement of each frame in the engine with the fewest started or
   waiting contexts, eight identical engines of eight contexts, each running a
   three-cycle step (key and compare, first-hit read, use of the entry) on
-  three frames at once so that it completes one step per cycle, frames past
-  their eighth step yielding their step slot to shorter ones, the window of
+  three frames at once so that it completes one step per cycle, step slots
+  given by tier (frames within their first eight steps and within their
+  port's quarter of the 24 step slots, then those over it, then frames past
+  their eighth step) with a port's head frame first and started frames before
+  new ones within a tier, the window of
   the stepping context registered in the use cycle, window reads, extracts
   and placement through log-depth byte shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
   and field extracts, length-field shifts, stacks that offset containers and
@@ -566,17 +569,12 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   the smallest tiling by macro area (20,640 against 22,755 um2), where the
   architecture's memory table has 15 `fakeram7_64x256`. The finish,
   reorder and output leaves of the parser were synthesized without timing.
-- The step-slot rule of the architecture (frames within their first eight
-  steps before later ones, a port's first-class frames within its share of
-  the step slots, a port's head frame first) is not in this landing's RTL.
-  Each engine still takes started frames within their first eight steps,
-  then new ones, then the rest. Dispatch still caps the frames of a port in
-  flight with its share register and stops a port at 16 frames being parsed,
-  where the parser format document has the share cap the contexts a port
-  holds, the store depth (64) cap the frames in flight and no 16-frame limit.
-  So the store case `test_in_flight_limit` stops at the share (24 frames in
-  flight instead of 64) and `test_engines_finish_together` at the 16-frame
-  limit (both listed in `dv/known_failures.txt`).
+- `make synth` of the changed step and dispatch leaves (7538ba6, 7d38a06)
+  gave +129.6 ps and +183.2 ps of WC setup slack, from the designer's runs,
+  whose cell counts and hold figures were not kept, so the table above still
+  shows the earlier step leaf. Dispatch breaks ties of its engine placement
+  toward the engine that holds fewer contexts, which spreads long frames so
+  that every engine has one to take its spare steps.
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
   `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
   `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
@@ -588,15 +586,17 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   one port, 21 of 1,800 eight-step frames of the other three ports took 201
   to 213 cycles from EOP to the first egress beat
   (`tb_targets.latency_budget_neighbour`, listed in `dv/known_failures.txt`),
-  and the parse unit case `test_budget_port_beside_line_rate` sees 60 cycles
-  from pop to step slot against the 44 of the latency budget, with 6.55 of 8
-  steps per cycle in use. A yielding frame can use a spare step only in its
-  own engine, and up to 16 budget frames of one port start together. Two
-  attempts were made: eight contexts per engine instead of six (kept; the
-  best figure, 16 frames over 200 and at most 205 cycles, was measured with
-  six), and a second per-port limit of six frames that have not yet taken
-  six steps, which met the 44 cycles in the unit case but used only 6.42
-  steps per cycle and was not taken.
+  measured before the reorder store and the step-slot rule and not measured
+  again. With the store and the rule, the parse unit case
+  `test_budget_port_beside_line_rate` sees at most 48 cycles from pop to slot
+  (mean 40.3) against the 44 of the latency budget, with 7.78 of 8 steps per
+  cycle in use (6.55 and 60 cycles before). The store adds three cycles to
+  the 36 of a lone frame, and an eight-step port at line rate sits at exactly
+  its step share, so its frames often rank below the budget port's. Without
+  the share tier every figure tried was within 44, which the architecture's
+  rule does not allow. Earlier attempts: eight contexts per engine instead of
+  six (kept) and a per-port limit of six early frames (6.42 steps per cycle,
+  not taken).
 - With 10% budget-exhausting frames among back-to-back 64-byte frames
   (`tb_targets.line_rate_budget`, listed) the good rate is 0.668 of the
   offered rate against the design review's bound of 0.766 (0.580 with six
