@@ -104,16 +104,16 @@ branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
 exclusions of `dv/coverage/exclusions.txt`.
 
 On eight cores, `.ci/run` passed its 7 targets on a clean clone of revision
-9f9891e, whose tree differs from this landing in the README alone, in 1,208 s
-(20 minutes) with 6,508 s of processor time and a peak of 14.4 GB, choosing
-5 jobs from the 22 GB available, while parser unit tests of other work ran
-beside it. By target (wall, processor): test-top 944 s and 2,747 s (51
-items), test-units 1,081 s and 1,561 s (118 items), mutants 666 s and 1,339 s
-(30 drawn rows, 10 regression rows, 3 proofs), formal 230 s and 453 s (31
-proofs), lint 311 s and 179 s, elab 934 s and 227 s, coverage 3 s, with lines
-at 98.7% (1,287 of 1,304 points), branches at 99.4% (1,632 of 1,642) and 88
-of 88 cover points. The two-core measurement above was not repeated on this
-landing's tree, whose processor time is below that run's 7,945 s.
+8ad0a07, whose tree differs from this landing in the README and in the
+reason text of one known-failure entry, in 1,230 s (21 minutes) with 6,794 s
+of processor time and a peak of 16.2 GB, choosing 5 jobs. By target (wall,
+processor): test-top 1,036 s and 2,841 s (51 items), test-units 1,114 s and
+1,626 s (118 items), mutants 752 s and 1,430 s (30 drawn rows, 10 regression
+rows, 3 proofs), formal 240 s and 472 s (31 proofs), lint 238 s and 187 s,
+elab 959 s and 236 s, coverage 2 s, with lines at 98.7% (1,319 of 1,336
+points), branches at 99.4% (1,662 of 1,672) and 88 of 88 cover points. The
+two-core measurement above was not repeated on this landing's tree, whose
+processor time is below that run's 7,945 s.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
@@ -227,7 +227,7 @@ Each figure names the make target that measured it and the revision of the
 RTL it ran on. The rows were measured on 7650433, before the parser's reorder
 store, and `make targets` has not been run on this landing's RTL, so they
 describe the earlier parser (contexts held through the reorder wait). On this
-landing's RTL the two-stage top-level tests of `make test` passed, among them
+landing's RTL (8ad0a07) the two-stage top-level tests of `make test` passed, among them
 `tb_targets.latency` with its hit and miss comparison, but its figures were
 not kept. The store adds three cycles to a frame's path through the parser
 and one to a control slot's (the parser unit cases `test_latency` and
