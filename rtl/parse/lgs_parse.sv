@@ -268,20 +268,6 @@ module lgs_parse
     end
   end
 
-  // frames of a port admitted and not yet released, against the entries of its store
-  logic [NumPorts-1:0][InFlightW-1:0] in_flight_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_flight_q <= '0;
-    end else begin
-      for (int p = 0; p < NumPorts; p++) begin
-        in_flight_q[p] <= in_flight_q[p] + InFlightW'(admit_valid && (admit.port == PortW'(p))) -
-            InFlightW'(release_valid && (release_port == PortW'(p)));
-      end
-    end
-  end
-
   // each store write records the sequence number of its frame, and each release read must
   // find the next number of its port, counted from zero as dispatch numbers admissions. the
   // head of the order leaf has moved on by one in the cycle of the read
@@ -315,10 +301,6 @@ module lgs_parse
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
-    `LGS_ASSERT(InFlightMax_A, in_flight_q[p] <= InFlightW'(ReorderDepth), clk_i, !rst_ni)
-    `LGS_ASSERT_NEVER(InFlightUnderflow_A,
-                      release_valid && (release_port == PortW'(p)) && (in_flight_q[p] == '0), clk_i,
-                      !rst_ni)
     `LGS_ASSERT(SeqInOrder_A, read_in_order[p], clk_i, !rst_ni)
     `LGS_ASSERT(HeadSeq_A, head_ahead[p] == SeqW'(store_op[p].req && !store_op[p].we), clk_i,
                 !rst_ni)

@@ -9,7 +9,6 @@ package lgs_parse_pkg;
   localparam int unsigned YieldSteps = 8;
   localparam int unsigned LateSteps = YieldSteps - 2;
   localparam int unsigned NumCtx = NumEngines * CtxPerEngine;
-  localparam int unsigned PortParseMax = NumCtx / NumPorts;
   localparam int unsigned LocalW = $clog2(CtxPerEngine);
   localparam int unsigned CtxW = $clog2(NumCtx);
   localparam int unsigned TagW = EngineW + LocalW;
