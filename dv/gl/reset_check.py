@@ -20,7 +20,8 @@ EVENT = re.compile(r"_evt_o$")
 
 # Data outputs without reset that a valid qualifies, by leaf: (output, valid, reason). A
 # valid written parent.port belongs to the parent, which this check cannot simulate, so
-# those bits are counted as data fed by unreset state and left unchecked.
+# those bits are counted as data fed by unreset state and left unchecked. A leaf left with
+# no checked output fails, because its check could not fail.
 QUALIFIED = {
     "lgs_deparse_beat": [
         ("data_o", "lgs_deparse_lane.tx_tvalid_o",
@@ -152,9 +153,11 @@ def unreset_outputs(netlist, library):
         if not instance:
             raise ValueError(f"unparsed statement: {statement[:80]}")
         pins = {}
-        for pin, expression in re.findall(r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)",
-                                          instance.group(3)):
+        pin_pattern = r"\.(\w+)\s*\(((?:[^()]|\([^()]*\))*)\)"
+        for pin, expression in re.findall(pin_pattern, instance.group(3)):
             pins[pin] = split_bits(expression, widths)
+        if re.sub(pin_pattern, "", instance.group(3)).replace(",", "").strip():
+            raise ValueError(f"unparsed connection of {instance.group(2)}: {statement[:80]}")
         # taps, fillers and decaps have no signal pins
         if pins:
             cells.append((instance.group(1), pins))
@@ -190,10 +193,15 @@ def unreset_outputs(netlist, library):
                 else:
                     loads.setdefault(bit, []).append(("cell", index))
 
-    # unknown values spread forward from their sources through every cell
+    # A floating net would spread unknowns and so excuse the outputs behind it from the
+    # check, so it fails the netlist instead.
     port_bits = {bit for name in ports for bit in split_bits(name, widths)}
+    undriven = sorted(bit for bit in loads if bit not in drivers and bit not in port_bits)
+    if undriven:
+        raise ValueError(f"{len(undriven)} nets without a driver, first {undriven[0]}")
+
+    # unknown values spread forward from their sources through every cell
     stack = [bit for index in sources for bit in outputs_of.get(index, [])]
-    stack += [bit for bit in loads if bit not in drivers and bit not in port_bits]
     tainted, tainted_cells = set(), set(sources)
     while stack:
         bit = stack.pop()
@@ -214,19 +222,37 @@ def unreset_outputs(netlist, library):
 
 
 def read_ports(netlist):
-    """Module name and (direction, name, width) of the netlist's single module."""
-    text = netlist.read_text()
-    modules = re.findall(r"^module\s+(\w+)", text, re.M)
+    """Module name and (direction, name, width) of the netlist's single module, in the
+    order of its header. Raises ValueError on a port without exactly one declaration."""
+    text = re.sub(r"\(\*.*?\*\)|//[^\n]*|/\*.*?\*/", " ", netlist.read_text(), flags=re.S)
+    modules = re.findall(r"^\s*module\s+(\S+)", text, re.M)
     if len(modules) != 1:
-        sys.exit(f"{netlist}: expected one module, found {len(modules)}")
-    body = text.split(";", 1)[1].split("endmodule")[0]
-    ports = []
-    for direction, msb, lsb, name in re.findall(
-        r"^\s*(input|output)\s*(?:\[(\d+):(\d+)\])?\s*(\w+)\s*;", body, re.M
-    ):
-        width = int(msb) - int(lsb) + 1 if msb else 1
-        ports.append((direction, name, width))
-    return modules[0], ports
+        raise ValueError(f"expected one module, found {len(modules)}")
+    header = re.search(r"^\s*module\s+\S+\s*\((.*?)\)\s*;", text, re.M | re.S)
+    if not header:
+        raise ValueError("no port list in the module header")
+    names = [name.strip() for name in header.group(1).split(",") if name.strip()]
+    body = text[header.end():].split("endmodule")[0]
+    declared = {}
+    for statement in body.split(";"):
+        declaration = re.fullmatch(r"\s*(input|output|inout)\b\s*(?:\[(\d+):(\d+)\])?(.*)",
+                                   statement, re.S)
+        if not declaration:
+            continue
+        direction, msb, lsb, rest = declaration.groups()
+        for name in rest.split(","):
+            name = name.strip()
+            if name in declared:
+                raise ValueError(f"port {name} declared twice")
+            width = abs(int(msb) - int(lsb)) + 1 if msb else 1
+            declared[name] = (direction, name, width)
+    if set(declared) != set(names) or len(names) != len(set(names)):
+        strays = sorted(set(names) ^ set(declared))
+        raise ValueError(f"header and declarations differ in {', '.join(strays[:5])}")
+    for direction, name, _ in declared.values():
+        if direction == "inout" or not re.fullmatch(r"\w+", name):
+            raise ValueError(f"port {name} ({direction}) cannot be driven by the testbench")
+    return modules[0], [declared[name] for name in names]
 
 
 def qualified_outputs(module, ports):
@@ -353,7 +379,10 @@ def testbench(module, ports, checked, cycles):
 
 
 def check(netlist, library, cycles):
-    module, ports = read_ports(netlist)
+    try:
+        module, ports = read_ports(netlist)
+    except ValueError as error:
+        return netlist.parent.parent.name, False, f"ports not read: {error}"
     names = {name for _, name, _ in ports}
     if "clk_i" not in names:
         return module, False, "no clk_i port"
@@ -367,8 +396,9 @@ def check(netlist, library, cycles):
         return module, False, f"stale row of QUALIFIED: {error}"
     control, defined, gated, flushed, left, parent_bits = checks(ports, unreset, qualified)
     checked = control + defined + gated + flushed
-    if not checked and not qualified:
-        return module, False, "no output to check"
+    if not checked:
+        return module, False, (f"no output checked, {left} output bits hold unreset state or "
+                               f"RAM data and no valid of the leaf qualifies them")
     work = BUILD / module
     work.mkdir(parents=True, exist_ok=True)
     (work / "tb.v").write_text(testbench(module, ports, checked, cycles))
