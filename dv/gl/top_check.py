@@ -58,55 +58,87 @@ def config_params(unit):
     return {}
 
 
+def netlist_ports(netlist):
+    """(name, width) of the netlist's ports in header order; exits on a port that the header
+    and the declarations do not agree on."""
+    text = re.sub(r"\(\*.*?\*\)|//[^\n]*|/\*.*?\*/", " ", netlist.read_text(), flags=re.S)
+    header = re.search(r"^\s*module\s+\S+\s*\((.*?)\)\s*;", text, re.M | re.S)
+    if not header:
+        sys.exit(f"{netlist}: no port list in the module header")
+    names = [name.strip() for name in header.group(1).split(",") if name.strip()]
+    widths = {}
+    for statement in text[header.end():].split("endmodule")[0].split(";"):
+        declaration = re.fullmatch(r"\s*(input|output|inout)\b\s*(?:\[(\d+):(\d+)\])?(.*)",
+                                   statement, re.S)
+        if declaration:
+            _, msb, lsb, rest = declaration.groups()
+            for name in rest.split(","):
+                widths[name.strip()] = abs(int(msb) - int(lsb)) + 1 if msb else 1
+    if set(widths) != set(names) or not all(re.fullmatch(r"\w+", name) for name in names):
+        sys.exit(f"{netlist}: header and port declarations differ")
+    return [(name, widths[name]) for name in names]
+
+
 def wrap(module, netlist, source, work):
     """A module of the leaf's name that holds the netlist where the instance's parameters are
-    those of the layout, and the RTL elsewhere (the netlist and the RTL are renamed)."""
+    those of the layout, and the RTL elsewhere (the netlist and the RTL are renamed). Every
+    instance that takes the netlist writes a line to used.txt with the number of its ports
+    whose width differs from the RTL's, because Verilator only warns on a width mismatch."""
     text = source.read_text()
     header = re.search(rf"^module\s+{module}\b.*?^\);", text, re.M | re.S)
     if not header:
         sys.exit(f"{source}: no header of {module}")
+    uncommented = re.sub(r"//[^\n]*", "", header.group(0))
     params = dict(re.findall(r"\bparameter\s+(?:[\w\s]*?\s)?(\w+)\s*=\s*([^,\n]+?)\s*,?\s*$",
-                             header.group(0), re.M))
-    if not params:
-        return [netlist], True
+                             uncommented, re.M))
+    if len(params) != len(re.findall(r"\bparameter\b", uncommented)):
+        sys.exit(f"{source}: parameters of {module} not read")
+    rtl_ports = re.findall(r"^\s*(?:input|output|inout)\b[^;]*?(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*$",
+                           uncommented, re.M)
+    ports = netlist_ports(netlist)
+    if sorted(rtl_ports) != sorted(name for name, _ in ports):
+        differ = sorted(set(rtl_ports) ^ {name for name, _ in ports})
+        sys.exit(f"{module}: ports of the netlist and the RTL differ in {', '.join(differ[:5])}")
     laid_out = config_params(module)
     unknown = set(laid_out) - set(params)
     if unknown:
         sys.exit(f"{module}: syn/config.mk gives parameters it lacks: {', '.join(sorted(unknown))}")
-    match = " && ".join(f"({name} == ({laid_out.get(name, default)}))"
-                        for name, default in params.items())
-    ports = re.findall(r"^\s*(?:input|output)\b.*?(\w+)\s*;", netlist.read_text(), re.M)
-    overrides = ",\n".join(f"        .{name}({name})" for name in params)
-    connections = ",\n".join(f"        .{port}({port})" for port in ports)
-    lines = [
-        "`include \"lgs_assert.svh\"",
-        "",
-        header.group(0),
-        "",
-        f"  if ({match}) begin : g_netlist",
+    mismatches = " + ".join(f"int'($bits({name}) != {width})" for name, width in ports)
+    connections = ",\n".join(f"        .{name}({name})" for name, _ in ports)
+    netlist_lines = [
         "    initial begin",
         "      int file;",
         f"      file = $fopen(\"{work / 'used.txt'}\", \"a\");",
-        f"      $fdisplay(file, \"{module} %m\");",
+        f"      $fdisplay(file, \"{module} %m %0d\", {mismatches});",
         "      $fclose(file);",
         "    end",
         f"    {module}__netlist u_netlist (\n{connections}\n    );",
-        "  end else begin : g_rtl",
-        f"    {module}__rtl #(\n{overrides}\n    ) u_rtl (.*);",
-        "  end",
-        "",
-        "endmodule",
     ]
+    lines = ["`include \"lgs_assert.svh\"", "", header.group(0), ""]
+    if params:
+        match = " && ".join(f"({name} == ({laid_out.get(name, default)}))"
+                            for name, default in params.items())
+        overrides = ",\n".join(f"        .{name}({name})" for name in params)
+        lines += [f"  if ({match}) begin : g_netlist", *netlist_lines,
+                  "  end else begin : g_rtl",
+                  f"    {module}__rtl #(\n{overrides}\n    ) u_rtl (.*);",
+                  "  end"]
+    else:
+        lines += [line[2:] for line in netlist_lines]
+    lines += ["", "endmodule"]
     work.mkdir(parents=True, exist_ok=True)
     shell = work / f"{module}.sv"
     shell.write_text("\n".join(lines) + "\n")
     renamed_netlist = work / f"{module}__netlist.v"
     renamed_netlist.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__netlist",
                                       netlist.read_text(), flags=re.M))
-    renamed_rtl = work / f"{module}__rtl.sv"
-    renamed_rtl.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__rtl", text,
-                                  flags=re.M))
-    return [shell, renamed_netlist, renamed_rtl], False
+    files = [shell, renamed_netlist]
+    if params:
+        renamed_rtl = work / f"{module}__rtl.sv"
+        renamed_rtl.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__rtl", text,
+                                      flags=re.M))
+        files.append(renamed_rtl)
+    return files
 
 
 def main():
@@ -117,15 +149,21 @@ def main():
     parser.add_argument("--testcase", default="ecmp_program")
     args = parser.parse_args()
 
+    # a listed known failure would pass the run whatever the netlists do
+    if f"{args.test}.{args.testcase}" in sim.known_failures():
+        sys.exit(f"{args.test}.{args.testcase} is a known failure and cannot check the netlists")
+
     replaced, absent = {}, []
     for netlist in args.netlists:
         if not netlist.is_file():
             print(f"{netlist}: missing")
             absent.append(netlist)
             continue
-        modules = re.findall(r"^module\s+(\w+)", netlist.read_text(), re.M)
+        modules = re.findall(r"^\s*module\s+(\S+)", netlist.read_text(), re.M)
         if len(modules) != 1:
             sys.exit(f"{netlist}: expected one module, found {len(modules)}")
+        if modules[0] in replaced:
+            sys.exit(f"{netlist}: a second netlist of {modules[0]}")
         replaced[modules[0]] = netlist.resolve()
     if not replaced:
         sys.exit("no netlist to check")
@@ -141,15 +179,12 @@ def main():
     work = sim.BUILD / build_name / "netlists"
     used = work / "used.txt"
     used.unlink(missing_ok=True)
-    wrapped = []
+    parameterized = set()
     for module, netlist in replaced.items():
-        files, whole = wrap(module, netlist, rtl_of[module], work)
-        if whole and module in left_out:
-            sys.exit(f"{module}: listed as left out, but without parameters every instance "
-                     f"takes its netlist")
+        files = wrap(module, netlist, rtl_of[module], work)
+        if len(files) > 2:
+            parameterized.add(module)
         sources += files
-        if not whole:
-            wrapped.append(module)
     sources += [models, MACROS, TB_PUBLIC, TB]
     taken = sorted(module for module in replaced if module not in left_out)
     print(f"{args.test}.{args.testcase} on {args.build} with netlists of {', '.join(taken)}")
@@ -162,16 +197,22 @@ def main():
             parameters=BUILDS[args.build], extra_sources=sources, testcase=args.testcase,
             plusargs=plusargs, private=True, hierarchical=True)
 
-    # a leaf laid out at other parameters than the build's is left as RTL, which must not pass
-    instances = used.read_text().splitlines() if used.exists() else []
+    # A netlist that no instance took was not checked, so it fails unless the build is
+    # listed as not holding it, and a listed one must then be RTL in every instance.
+    instances = [line.split() for line in used.read_text().splitlines()] if used.exists() else []
     failed = [f"{netlist}: missing" for netlist in absent]
-    for module in wrapped:
-        count = sum(1 for line in instances if line.split()[0] == module)
-        print(f"{module}: netlist in {count} instances, RTL in the others")
-        if module in left_out and count:
-            failed.append(f"{module}: listed as left out, but {count} instances take its netlist")
-        elif module not in left_out and count == 0:
-            failed.append(f"{module}: no instance of the build has the parameters of its layout")
+    for module in sorted(replaced):
+        taking = [line for line in instances if line[0] == module]
+        widths = sum(int(line[2]) for line in taking)
+        rest = ", RTL in the others" if module in parameterized else ""
+        print(f"{module}: netlist in {len(taking)} instances{rest}")
+        if widths:
+            failed.append(f"{module}: {widths} ports differ in width from the RTL")
+        if module in left_out and taking:
+            failed.append(f"{module}: listed as left out, but {len(taking)} instances take its "
+                          f"netlist")
+        elif module not in left_out and not taking:
+            failed.append(f"{module}: no instance of the build takes its netlist")
     if failed:
         sys.exit("\n".join(failed))
     print("pass")
