@@ -24,7 +24,9 @@ package lgs_parse_pkg;
 
   // step slots of all engines and the share of one port
   localparam int unsigned NumStepSlots = NumEngines * StepSlots;
-  localparam int unsigned PortStepShare = NumStepSlots / NumPorts;
+  // an eight-step port at line rate holds six slots, and one more as a frame starts before
+  // another ends, so the share leaves it two over the even split
+  localparam int unsigned PortStepShare = NumStepSlots / NumPorts + 2;
   localparam int unsigned SlotCountW = $clog2(NumStepSlots + 1);
   localparam int unsigned EngineSlotW = $clog2(StepSlots + 1);
   localparam int unsigned CreditW = $clog2(LaneCreditsMax + 1);

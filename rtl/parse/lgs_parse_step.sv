@@ -108,6 +108,7 @@ module lgs_parse_step
   localparam int unsigned NumRanks = 12;
   localparam int unsigned RankW = $clog2(NumRanks);
 
+  logic [CtxPerEngine-1:0]                   eighth_q;
   logic [CtxPerEngine-1:0]                   first_class;
   logic [CtxPerEngine-1:0]                   long_frame;
   logic [CtxPerEngine-1:0]                   head_q;
@@ -147,8 +148,9 @@ module lgs_parse_step
 
   always_comb begin
     for (int l = 0; l < CtxPerEngine; l++) begin
-      first_class[l] = !term_q[l] && (loop_q[l].steps < StepW'(YieldSteps));
-      long_frame[l] = started_q[l] && !term_q[l] && (loop_q[l].steps >= StepW'(YieldSteps));
+      first_class[l] = !term_q[l] && (loop_q[l].steps < StepW'(YieldSteps)) && !eighth_q[l];
+      long_frame[l] = started_q[l] && !term_q[l] &&
+          ((loop_q[l].steps >= StepW'(YieldSteps)) || eighth_q[l]);
       free[l] = view_i[l].ready && !term_q[l] &&
           !(kill_i && (kill_ctx_i == LocalW'(l))) &&
           !(pick_valid_q && (pick_q == LocalW'(l))) &&
@@ -229,14 +231,20 @@ module lgs_parse_step
     end
   end
 
-  // the head match is one cycle old, to keep the sequence compare off the pick path
+  // the head match is one cycle old, to keep the sequence compare off the pick path. a frame
+  // in the use cycle of its eighth step still shows seven steps, so the flag of that step is
+  // taken in its read cycle and ranks the frame with the longer ones, which keeps its ninth
+  // step from going ahead of the frames in their first eight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      first_q <= '0;
+      head_q   <= '0;
+      eighth_q <= '0;
+      first_q  <= '0;
     end else begin
       for (int l = 0; l < CtxPerEngine; l++) begin
         head_q[l] <= view_i[l].seq == head_seq_i[view_i[l].port];
+        eighth_q[l] <= key_i.valid && (key_i.ctx == LocalW'(l)) &&
+            (loop_q[l].steps == StepW'(YieldSteps - 1));
       end
       for (int p = 0; p < NumPorts; p++) begin
         first_q[p] <= first_base[p] + EngineSlotW'(first_pick[p]);
