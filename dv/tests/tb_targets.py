@@ -6,6 +6,7 @@ import env  # noqa: F401, before the model imports
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
+from lgsmodel import stage as S
 from lgsmodel.parser import parse
 from scapy.layers.inet import IP
 from scapy.layers.l2 import Ether
@@ -22,9 +23,6 @@ from tests.cases import basic_graph as graph
 
 LATENCY_LIMIT = 200
 INSERT_LIMIT = 64
-# commit pause: from the ts_pipe of the last old-epoch slot to the ts_ingress of the first
-# new-epoch frame while frames wait at the ports
-RESUME_AFTER_LAST_OUT = 1
 # AXI4-Lite writes of one descriptor, with margin, and the stages' copy of a commit, during
 # which the parser keeps admitting old-epoch frames
 COMMIT_WRITE_CYCLES = 24
@@ -47,10 +45,10 @@ RX_DROP_BUF_FULL = 7
 TAG_BYTES = 2
 
 
-async def bring_up(dut, seed, watchdog, programs):
+async def bring_up(dut, seed, watchdog, programs, parse_graph=setups.parse_graph):
     e = Env(dut, watchdog, seed=seed)
     await e.start()
-    await setups.load(e.lgs, setups.parse_graph)
+    await setups.load(e.lgs, parse_graph)
     for program in programs:
         await setups.load(e.lgs, program, e.params["NUM_STAGES"])
     assert await e.lgs.commit() == 1
@@ -138,7 +136,7 @@ def eight_step_frame(rng, length=64):
     return head + bytes(length - len(head))
 
 
-def budget_graph(fw, stages):
+def budget_graph(fw):
     """The basic graph behind two entries that loop one byte per step on a private ethertype."""
     eth = dict(run_len=14, run_dst=graph.IMAGE["eth"][0], marks=[graph.hid("eth")], shift=14)
     fw.parser_entry(0, value_state=graph.ETH, value_la=LOOP_ETHERTYPE << 16, mask_la=0xFFFF0000,
@@ -269,13 +267,7 @@ async def line_rate_eight_steps(dut):
 @cocotb.test()
 async def line_rate_budget(dut):
     """One frame in ten exhausts the parse budget: good frames all come out, the loss is reported."""
-    e = Env(dut, 200000, seed=25)
-    await e.start()
-    await setups.load(e.lgs, budget_graph, 0)
-    for program in (setups.lookup_program, setups.busy_program):
-        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
-    assert await e.lgs.commit() == 1
-    await e.lgs.wait_commit_done()
+    e = await bring_up(dut, 25, 200000, [setups.lookup_program, setups.busy_program], budget_graph)
     result = await line_rate(e, 2500, 0.1, 25, budget=True)
     good, bad, out = result["good_frames"], result["bad_items"], result["egress_frames"]
     offered_window, out_window = result["ingress_window_cycles"], result["egress_window_cycles"]
@@ -339,13 +331,7 @@ async def budget_neighbour(dut, budget_gap, seed):
 
     A frame waits for the older frames of its own port, so only ports 0 to 2 are measured.
     """
-    e = Env(dut, 400000, seed=seed)
-    await e.start()
-    await setups.load(e.lgs, budget_graph, 0)
-    for program in (setups.lookup_program, setups.busy_program):
-        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
-    assert await e.lgs.commit() == 1
-    await e.lgs.wait_commit_done()
+    e = await bring_up(dut, seed, 400000, [setups.lookup_program, setups.busy_program], budget_graph)
     use_tags(e)
     rng = random.Random(seed)
     config = e.model.config.parser(1)
@@ -448,13 +434,7 @@ async def line_rate_sparse_budget(dut):
     wait, which hides part of their parse, so for them the stated cost is an upper bound. The
     eight-step frames of ports 0 to 2 must stay within 200 cycles.
     """
-    e = Env(dut, 400000, seed=35)
-    await e.start()
-    await setups.load(e.lgs, budget_graph, 0)
-    for program in (setups.lookup_program, setups.busy_program):
-        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
-    assert await e.lgs.commit() == 1
-    await e.lgs.wait_commit_done()
+    e = await bring_up(dut, 35, 400000, [setups.lookup_program, setups.busy_program], budget_graph)
     use_tags(e)
     rng = random.Random(35)
     maker = FrameMaker(35)
@@ -517,6 +497,21 @@ async def line_rate_sparse_budget(dut):
               "buffer_drops_per_port": buffer_drops, "budget_errors": perr[P.PERR_BUDGET], "tx_drops": sum(tx.values()),
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values},
               "tolerance_slots_per_long_frame": LOSS_TOLERANCE_SLOTS}
+
+    # neighbour frames over the limit, by the last long frame whose EOP came before theirs
+    over = sorted((e.scoreboard.eop_cycle[pkt_id], v) for pkt_id, lane, v in e.scoreboard.latency
+                  if lane < 3 and v > LATENCY_LIMIT)
+    if over and len(eops) == count:
+        groups = {}
+        for eop, value in over:
+            behind = [i for i in long_frames if eops[i] < eop]
+            key = behind[-1] if behind else None
+            group = groups.setdefault(key, {"frame": key, "long_eop": eops[key] if behind else None,
+                                            "over": 0, "eop_cycles": [eop, eop], "max": value})
+            group["over"] += 1
+            group["eop_cycles"][1] = eop
+            group["max"] = max(group["max"], value)
+        result["over_limit_by_long_frame"] = list(groups.values())
     if len(eops) != count or [slot.kind for slot in slots] != kinds:
         failures.append(f"port 3: {len(eops)} EOPs and {len(slots)} slots for {count} frames, or slots out of "
                         "their kinds, so the loss cannot be measured")
@@ -564,17 +559,50 @@ async def line_rate_sparse_budget(dut):
     assert not failures, "\n".join(failures)
 
 
+# scratch containers that the last stage copies into the egress queue and mirror session
+MARK_FIRST_STEP = 10
+MARK_LAST_STEP = 11
+
+
+def mark_copy(fw, stages):
+    """The busy program's action of the last stage, also copying the two mark containers."""
+    stage = stages - 1
+    fw.action_word(stage, setups.ACT_COUNT, S.action_word(
+        [S.op(S.ALU_ADD, P.H(20), src=stage + 1),
+         S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src_kind=S.SRC_CONTAINER, src=P.B(MARK_FIRST_STEP)),
+         S.op(S.ALU_SET, P.B(P.B_MIRROR_SESSION), src_kind=S.SRC_CONTAINER, src=P.B(MARK_LAST_STEP))],
+        cntmtr=S.cntmtr_ctl(cnt_index=S.index_sel(S.IDX_ACTION_DATA))))
+
+
+def marked_graph(fw):
+    """The basic graph's Ethernet, TCP and UDP entries again, with one more extract each: the
+    last byte of the destination MAC and the low byte of the source port into the marks."""
+    for index, fields in enumerate(graph.entries()):
+        if fields["value_state"] == graph.ETH:
+            mark = (5, 1, P.B(MARK_FIRST_STEP))
+        elif fields["value_state"] in (graph.TCP, graph.UDP):
+            mark = (1, 1, P.B(MARK_LAST_STEP))
+        else:
+            continue
+        fw.parser_entry(index, **{**fields, "extracts": fields.get("extracts", []) + [mark]})
+
+
 @cocotb.test()
 async def latency_commit(dut):
     """A commit under line-rate traffic on four ports: no frame is lost, admission goes on
-    while the stages copy the action words, and the parser pauses only for its own frames.
+    while the stages copy the action words, and the parser pauses only for the frames it is
+    still parsing.
 
     The pause runs from the ts_ingress of the last old-epoch frame to that of the first
     new-epoch frame. It may last the parse time (ts_pipe + 1 - ts_ingress) of the longest frame
-    in flight, a frame whose ts_pipe is not below the pause's start, and the first new-epoch
-    frame is admitted exactly one cycle after the ts_pipe of the last old-epoch slot.
+    in flight, a frame whose ts_pipe is not below the pause's start. Parsed old-epoch frames
+    that wait for older frames of their port may leave after the first new-epoch admission.
+    The commit adds extracts to the first step of every frame and to the last step of the TCP
+    and UDP frames, which the last stage copies into the egress queue and mirror session, so an
+    old-epoch frame that is still parsed when the parser takes the new configuration reaches
+    the egress with the wrong queue or mirror session.
     """
-    e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program])
+    e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program, mark_copy])
     use_tags(e)
     rng = random.Random(28)
     templates = short_frames(FrameMaker(28), 64)
@@ -582,7 +610,9 @@ async def latency_commit(dut):
     for i in range(count):
         for port in range(4):
             e.sources[port].send(mac.good(tagged(rng.choice(templates), i)), gap=LINE_RATE_CYCLES - 2)
-    await e.harness.cycles(count)
+    start = e.harness.cycle
+    await setups.load(e.lgs, marked_graph)
+    await e.harness.cycles(max(0, start + count - e.harness.cycle))
     commit_cycle = e.harness.cycle
     assert await e.lgs.commit() == 2
     answered = e.harness.cycle - commit_cycle
@@ -603,6 +633,9 @@ async def latency_commit(dut):
     in_flight = [slot for slot in old if slot.ts_pipe >= last_old]
     longest = max(slot.ts_pipe + 1 - slot.ts_ingress for slot in in_flight)
     pause = first_new - last_old
+    old_out_after_resume = sum(1 for slot in old if slot.ts_pipe >= first_new)
+    marked = [frame.user for sink in e.sinks for frame in sink.frames]
+    marked = [sum(1 for user in marked if user[name]) for name in ("queue", "mirror_session")]
     offset = old[-1].cycle - old[-1].ts_pipe
     during_copy = sum(1 for slot in old if slot.ts_ingress + offset > commit_cycle + COMMIT_WRITE_CYCLES)
     latencies = [v for _, _, v in e.scoreboard.latency]
@@ -611,6 +644,7 @@ async def latency_commit(dut):
               "commit_answered_cycles": answered, "pause_cycles": pause,
               "longest_in_flight_parse_cycles": longest, "frames_in_flight": len(in_flight),
               "drain_cycles": last_old_out + 1 - last_old, "resume_after_last_old_out": first_new - last_old_out,
+              "old_out_after_resume": old_out_after_resume, "frames_marked_queue_session": marked,
               "old_admitted_after_commit_write": during_copy,
               "last_old_admitted_after_commit_cycles": last_old + offset - commit_cycle,
               "latency": latency_figures(latencies)}
@@ -623,12 +657,14 @@ async def latency_commit(dut):
     if last_old + offset - commit_cycle < COPY_CYCLES:
         failures.append(f"the last old-epoch frame was admitted {last_old + offset - commit_cycle} cycles after "
                         f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
+    if pause <= 0:
+        failures.append(f"an old-epoch frame was admitted {-pause} cycles after the first new-epoch frame")
     if pause > longest:
         failures.append(f"admission paused {pause} cycles at the commit, the longest frame in flight "
                         f"took {longest} cycles to parse")
-    if first_new != last_old_out + RESUME_AFTER_LAST_OUT:
-        failures.append(f"the first new-epoch frame was admitted {first_new - last_old_out} cycles after the "
-                        f"last old-epoch slot left the parser")
+    if not all(marked):
+        failures.append(f"frames with a queue and with a mirror session from the new parse configuration: "
+                        f"{marked}, so the parse of the frames around the commit went partly unchecked")
     assert not failures, "\n".join(failures)
 
 
