@@ -425,16 +425,17 @@ choice goes by class:
 
 #. frames within their first eight steps whose port is within its step share,
 #. frames within their first eight steps whose port is over its step share,
-#. frames that have taken eight steps or more.
+#. frames that have taken eight steps or more, or are in the use cycle of
+   their eighth step.
 
 Within a class the head frame of a port (its oldest frame not yet released)
 goes first, then frames that have started, then new frames, and round-robin
 over the contexts decides among equals. A port is over its step share when
-its frames within their first eight steps hold six or more of the 24 step
+its frames within their first eight steps hold eight or more of the 24 step
 slots, counted over all engines.
 
 A frame of at most eight steps therefore never waits for a longer frame, and
-the first-class frames of one port take at most a quarter of the step slots
+the first-class frames of one port take at most a third of the step slots
 while frames of other ports wait, whatever that port sends. A frame that runs
 to the 32-step budget takes its steps after its eighth only in slots of its
 engine that no frame in its first eight steps can take. The head frame goes
@@ -442,6 +443,20 @@ first so that the reorder store of its port is not held up by a frame that
 could step. The eight engines give eight steps per cycle, so frames of eight
 steps can be parsed at one per cycle, and a frame that runs to the 32-step
 budget costs the parse time of four such frames.
+
+The share is the even split of the slots plus two, not the even split. A port
+of eight-step frames at line rate holds six slots on average, and seven or
+five for a few cycles as one frame starts before or after another ends. At a
+share of six such a port was over its share most of the time, so its frames
+ranked below the first-class frames of any port with fewer frames in its
+first steps, such as a port of budget-exhausting frames, and eight-step frames
+of the other ports took up to 48 cycles from pop to slot in the parser's unit
+testbench against 44. At a share of eight the port stays within its share, and
+every eight-step frame there takes at most 44 cycles. The third class starts
+in the use cycle of the eighth step because the step count is written back
+only at the end of that cycle. Counted from the written count, the ninth step
+of a budget-exhausting frame would rank as a started first-class step and go
+ahead of new frames.
 
 Reorder store and output order
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
