@@ -38,3 +38,33 @@ bind lgs_parse_order lgs_parse_order_sva #(
     .track_port_i    ('0),
     .track_addr_i    ('0)
 );
+
+bind lgs_parse_finish lgs_parse_finish_sva u_finish_sva (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .done_i      (done_i),
+    .port_i      (port_i),
+    .seq_i       (seq_i),
+    .ctx_result_i(result_i),
+    .taken_i     (taken_i),
+    .offer_i     (offer_o),
+    .result_i    (result_o),
+    .free_i      (free_o),
+    .track_i     ('1)
+);
+
+bind lgs_parse_dispatch lgs_parse_dispatch_sva u_dispatch_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .commit_i       (commit_i),
+    .copy_i         (copy_o),
+    .share_i        (share_i),
+    .ctx_active_i   (ctx_active_i),
+    .ctx_port_i     (ctx_port_i),
+    .release_valid_i(release_valid_i),
+    .release_port_i (release_port_i),
+    .admit_valid_i  (admit_valid_o),
+    .admit_engine_i (admit_engine_o),
+    .admit_local_i  (admit_local_o),
+    .admit_i        (admit_o)
+);

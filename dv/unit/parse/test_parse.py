@@ -17,6 +17,8 @@ def test_parse(module):
             HERE.parents[1] / "formal" / "lgs_parse_arbiter_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_credit_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_order_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_finish_sva.sv",
+            HERE.parents[1] / "formal" / "lgs_parse_dispatch_sva.sv",
             HERE.parents[1] / "formal" / "lgs_parse_bind.sv",
         ],
         test_module=module,
