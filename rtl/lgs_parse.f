@@ -19,5 +19,6 @@ rtl/parse/lgs_parse_engine.sv
 rtl/parse/lgs_parse_order.sv
 rtl/parse/lgs_parse_reorder.sv
 rtl/parse/lgs_parse_arbiter.sv
+rtl/parse/lgs_parse_region.sv
 rtl/parse/lgs_parse_csum.sv
 rtl/parse/lgs_parse.sv

@@ -41,16 +41,15 @@ module lgs_parse_csum
     assign level = slot_i.meta.csum[k];
     assign skip  = level.l4_off + ((level.l4_kind == L4Tcp) ? 8'd16 : 8'd6);
 
-    lgs_csum_region u_region (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .valid_i  (frame && (level.l4_kind != L4None)),
-        .image_i  (image),
-        .start_i  (level.l4_off),
-        .skip_en_i(1'b1),
-        .skip_i   (skip),
-        .valid_o  (sum_valid[k]),
-        .sum_o    (region[k])
+    lgs_parse_region u_region (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(frame && (level.l4_kind != L4None)),
+        .image_i(image),
+        .start_i(level.l4_off),
+        .skip_i (skip),
+        .valid_o(sum_valid[k]),
+        .sum_o  (region[k])
     );
   end
 
