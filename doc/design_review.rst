@@ -373,9 +373,11 @@ parsed was reviewed with the requirements and the changed plan only.
      - high
      - Step slots are given by class, not by count. Frames within their first
        eight steps go before later ones, the first-class frames of a port take
-       at most a quarter of the 24 step slots while frames of other ports
-       wait, a port's head frame goes first within its class, and no step slot
-       idles while a frame could take it.
+       at most eight of the 24 step slots while frames of other ports wait (an
+       eight-step port at line rate holds six and briefly seven, so a share of
+       six ranked it below a budget port most of the time), a port's head
+       frame goes first within its class, and no step slot idles while a frame
+       could take it.
      - top level ``tb_targets.latency_budget_neighbour`` and
        ``tb_targets.line_rate_budget`` at eight stages; parse
        ``test_budget_port_beside_line_rate``
