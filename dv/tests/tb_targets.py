@@ -421,10 +421,31 @@ def median(values):
     return values[len(values) // 2]
 
 
+# One idle cycle after every 32 frames of a port brings a frame every four cycles (1.0 frames
+# per cycle on four ports) down to the rate of a 100GbE port at 64 bytes with its preamble and
+# interframe gap (84 bytes in 4.03 cycles), 0.992 frames per cycle on four ports.
+ETHERNET_PACE_FRAMES = 32
+
+
 @cocotb.test()
 async def line_rate_sparse_budget(dut):
     """One budget-exhausting frame in 200 on port 3 among three-step frames, and eight-step
-    frames on ports 0 to 2, all 64 bytes at line rate.
+    frames on ports 0 to 2, all 64 bytes, a frame every four cycles on every port (1.0 frames
+    per cycle, above the 0.992 of four 100GbE ports)."""
+    await sparse_budget(dut, "line_rate_sparse_budget", pace=None)
+
+
+@cocotb.test()
+async def ethernet_rate_sparse_budget(dut):
+    """As line_rate_sparse_budget at the rate of four 100GbE ports at 64 bytes (0.992 frames
+    per cycle), the load that the design review's cost of a long head frame assumes."""
+    await sparse_budget(dut, "ethernet_rate_sparse_budget", pace=ETHERNET_PACE_FRAMES)
+
+
+async def sparse_budget(dut, name, pace):
+    """One budget-exhausting frame in 200 on port 3 among three-step frames, and eight-step
+    frames on ports 0 to 2, all 64 bytes at full load; each port idles one cycle after every
+    `pace` frames (never if None).
 
     While a long frame is parsed at the head of port 3, the port releases nothing, and at
     full load the slots it misses are not given back. The loss of port 3 is measured from the
@@ -450,14 +471,15 @@ async def line_rate_sparse_budget(dut):
     count = SPARSE_BUDGET_SPACING * SPARSE_BUDGET_FRAMES
     long_frames = [SPARSE_BUDGET_SPACING // 2 + SPARSE_BUDGET_SPACING * k for k in range(SPARSE_BUDGET_FRAMES)]
     for i in range(count + NEIGHBOUR_TAIL):
+        gap = LINE_RATE_CYCLES - 2 + int(pace is not None and i % pace == pace - 1)
         for port in range(3):
             frame = tagged(eight_step_frame(rng), i)
             result = parse(config, frame, port)
             assert (result.steps, result.perr) == (8, P.PERR_NONE), f"frame takes {result.steps} steps"
-            e.sources[port].send(mac.good(frame), gap=LINE_RATE_CYCLES - 2)
+            e.sources[port].send(mac.good(frame), gap=gap)
         if i < count:
             frame = budget_frame(rng) if i in long_frames else rng.choice(templates)
-            e.sources[3].send(mac.good(tagged(frame, i)), gap=LINE_RATE_CYCLES - 2)
+            e.sources[3].send(mac.good(tagged(frame, i)), gap=gap)
     e.harness.extend(100000)
     await e.scoreboard.drain()
     await e.scoreboard.settle_buffer_drops(e.lgs)
@@ -493,7 +515,8 @@ async def line_rate_sparse_budget(dut):
     slots = [slot for slot in e.monitor.slots if slot.port == 3 and slot.kind in FRAME_SLOTS]
     kinds = [P.SLOT_DROP if i in long_frames else P.SLOT_PKT for i in range(count)]
     result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "budget_spacing": SPARSE_BUDGET_SPACING,
-              "port3_frames": count, "port3_short_steps": short_steps.pop(), "neighbour_frames": count + NEIGHBOUR_TAIL,
+              "idle_cycle_every_frames": pace, "port3_frames": count, "port3_short_steps": short_steps.pop(),
+              "neighbour_frames": count + NEIGHBOUR_TAIL,
               "buffer_drops_per_port": buffer_drops, "budget_errors": perr[P.PERR_BUDGET], "tx_drops": sum(tx.values()),
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values},
               "tolerance_slots_per_long_frame": LOSS_TOLERANCE_SLOTS}
@@ -515,8 +538,8 @@ async def line_rate_sparse_budget(dut):
     if len(eops) != count or [slot.kind for slot in slots] != kinds:
         failures.append(f"port 3: {len(eops)} EOPs and {len(slots)} slots for {count} frames, or slots out of "
                         "their kinds, so the loss cannot be measured")
-        dut._log.info("sparse budget frames at line rate: %s", result)
-        record_result(f"line_rate_sparse_budget_{result['stages']}_stages", result)
+        dut._log.info("%s: %s", name, result)
+        record_result(f"{name}_{result['stages']}_stages", result)
         assert not failures, "\n".join(failures)
     last_neighbour_eop = min(e.sources[port].eop_cycles[-1] for port in range(3))
     if slots[-1].cycle >= last_neighbour_eop:
@@ -544,8 +567,8 @@ async def line_rate_sparse_budget(dut):
         "offered_per_cycle": round(count / (eops[-1] - eops[0] + LINE_RATE_CYCLES), 4),
         "delivered_per_cycle": round(count / window, 4),
         "egress_good_per_cycle": round(len(egress) / (egress[-1][1] - egress[0][0] + 1), 4) if egress else None})
-    dut._log.info("sparse budget frames at line rate: %s", result)
-    record_result(f"line_rate_sparse_budget_{result['stages']}_stages", result)
+    dut._log.info("%s: %s", name, result)
+    record_result(f"{name}_{result['stages']}_stages", result)
 
     # loss against the stated cost
     first = events[0]

@@ -23,7 +23,8 @@ def test_line_rate_eight_steps(build):
 
 
 @LONG
-@pytest.mark.parametrize("testcase", ["line_rate_malformed", "line_rate_budget", "line_rate_sparse_budget"])
+@pytest.mark.parametrize("testcase", ["line_rate_malformed", "line_rate_budget", "line_rate_sparse_budget",
+                                      "ethernet_rate_sparse_budget"])
 def test_line_rate_bad_frames(testcase):
     run_top("tb_targets", "top_s8", testcase=testcase)
 
