@@ -393,7 +393,9 @@ parsed was reviewed with the requirements and the changed plan only.
        the long frame's extra parse cycles, in slots, stays on its port and
        the other ports keep their latency. The interface manual states the
        cost, and the store depth of 64 holds two overlapping stalls.
-     - top level ``tb_targets.line_rate_sparse_budget`` at eight stages
+     - top level ``tb_targets.ethernet_rate_sparse_budget`` (0.992 frames
+       per cycle) and ``tb_targets.line_rate_sparse_budget`` (a frame every
+       four cycles per port) at eight stages
    * - DR22
      - The commit pause still breaks the 200-cycle limit at line rate. About
        36 frames queue at the ports during the pause and drain through the 1%
