@@ -76,7 +76,7 @@ be run one at a time.
 | `make test-top` | the top-level tests on the two-stage build (exact depth 256, stateful depth 1,024) with traffic on all four ports, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the parser's finish register and admission rules, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
 | `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug in one combined copy of the RTL, selected at run time by `+lgs_mutant` so that one build of each unit testbench serves all of its rows, and run against its test; then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
 | `make targets` | the one-, eight- and twelve-stage top-level tests, the small- and large-size range ends, the exact-table stash drain and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
@@ -104,16 +104,18 @@ branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
 exclusions of `dv/coverage/exclusions.txt`.
 
 On eight cores, `.ci/run` passed its 7 targets on a clean clone of revision
-8ad0a07, whose tree differs from this landing in the README and in the
-reason text of one known-failure entry, in 1,230 s (21 minutes) with 6,794 s
-of processor time and a peak of 16.2 GB, choosing 5 jobs. By target (wall,
-processor): test-top 1,036 s and 2,841 s (51 items), test-units 1,114 s and
-1,626 s (118 items), mutants 752 s and 1,430 s (30 drawn rows, 10 regression
-rows, 3 proofs), formal 240 s and 472 s (31 proofs), lint 238 s and 187 s,
-elab 959 s and 236 s, coverage 2 s, with lines at 98.7% (1,319 of 1,336
-points), branches at 99.4% (1,662 of 1,672) and 88 of 88 cover points. The
-two-core measurement above was not repeated on this landing's tree, whose
-processor time is below that run's 7,945 s.
+0262aa9, whose tree differs from this landing in the README and in the test
+column of one row of the design review, in 2,282 s
+(38 minutes) with 7,117 s of processor time and a peak of 10.2 GB. Two
+layouts and eight-stage simulations shared the machine, so it found 12 GB
+available and chose 2 jobs. By target (wall, processor): test-top 1,613 s
+and 2,893 s (55 items), test-units 1,349 s and 1,517 s (118 items), mutants
+796 s and 1,291 s (30 drawn rows, 10 regression rows, 3 proofs), formal
+967 s and 978 s (40 proofs), lint 519 s and 202 s, elab 521 s and 234 s,
+coverage 3 s, with lines at 98.7% (1,316 of 1,333 points), branches at 99.4%
+(1,658 of 1,668) and 88 of 88 cover points. The two-core measurement above
+was not repeated on this landing's tree, whose processor time is below that
+run's 7,945 s.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
@@ -170,16 +172,16 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   fetch is refused at most three times in a row, because a dropped or cut-off
   frame never writes its last word and a waiting fetch may take the bank that
   the payload reader expects while that bank is being written).
-- Parser with registered inputs and outputs, round-robin admission under
-  lane credits (64 per lane up to eight stages, 128 above) and per-port
+- Parser with registered outputs, round-robin admission under
+  lane credits (64 per lane up to eight stages, 128 above) and
   per-port context shares (32 of 64 at reset), at most 64 frames of a port
   in flight, placement of each frame in the engine with the fewest started or
   waiting contexts, eight identical engines of eight contexts, each running a
   three-cycle step (key and compare, first-hit read, use of the entry) on
   three frames at once so that it completes one step per cycle, step slots
-  given by tier (frames within their first eight steps and within their
-  port's quarter of the 24 step slots, then those over it, then frames past
-  their eighth step) with a port's head frame first and started frames before
+  given by tier (frames within their first eight steps whose port holds
+  fewer than eight of the 24 step slots, then those over it, then frames
+  past their eighth step) with a port's head frame first and started frames before
   new ones within a tier, the window of
   the stepping context registered in the use cycle, window reads, extracts
   and placement through log-depth byte shifters, a shared 128-entry parse TCAM held in blocks of 16 entries, run
@@ -224,43 +226,44 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 Each figure names the make target that measured it and the revision of the
-RTL it ran on. The rows were measured on 7650433, before the parser's reorder
-store, and `make targets` has not been run on this landing's RTL, so they
-describe the earlier parser (contexts held through the reorder wait). On this
-landing's RTL (8ad0a07) the two-stage top-level tests of `make test` passed, among them
-`tb_targets.latency` with its hit and miss comparison, but its figures were
-not kept. The store adds three cycles to a frame's path through the parser
-and one to a control slot's (the parser unit cases `test_latency` and
-`test_ctrl_slots`).
+RTL it ran on, each case on a clean export of that revision's `rtl/`. The
+parser of 312f0e0 is this landing's (the later RTL commits only split the
+checksum record leaf for layout, with no change of behaviour). ebee0fc
+differs from it in the step share (six slots instead of eight) and the rank
+of a frame in the use cycle of its eighth step; the rows of the one- and
+twelve-stage builds and the insert row were not run again on 312f0e0.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 2 stages | reported | 76 to 79 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), 7650433 |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 172 to 175 cycles by frame length, equal for hit and miss | `make targets`, 7650433 |
-| EOP accepted to first egress beat, 1 stage | reported | 60 to 63 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s1]`), 7650433 |
-| EOP accepted to first egress beat, 12 stages | reported | 236 to 239 cycles by frame length, equal for hit and miss | `make targets`, 7650433 |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, per-port order kept, every frame out once or counted | `make targets`, 7650433 |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops | `make targets`, 7650433 |
-| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,045 cycles (0.9955 per clock), zero drops | `make targets` (`line_rate_eight_steps`), 7650433 |
-| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,050 cycles (0.995 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s12]`), 7650433 |
-| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), 7650433 |
-| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9968 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 7650433 |
-| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 7,766 of 8,980 good frames out, 1,351 frames (1,214 of them good) dropped for buffer space, 0.668 of the offered good rate (0.580 with six contexts per engine on a2d2138); no frame corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 7650433, fails |
-| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 187 to 193 cycles | `make targets` (`latency_eight_step_three_ports`), 7650433 |
-| the same while the fourth port sends budget frames back to back | at most 200 cycles | 187 to 213 cycles, 21 of 1,800 frames over 200 (the best figure, 187 to 205 with 16 over, was measured with six contexts per engine on a2d2138) | `make targets` (`latency_budget_neighbour`), 7650433, fails |
-| the same with one budget frame every 32 cycles | at most 200 cycles | 187 to 196 cycles | `make targets` (`latency_budget_neighbour_paced`), 7650433 |
-| jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 172 to 182 cycles (median 175); the 307 frames fetched while their port wrote one jumbo and sent another, 172 to 180 | `make targets` (`latency_bank_wait`), 7650433 |
-| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost | admission paused 29 cycles against a longest parse in flight of 29, resumed exactly one cycle after the last old-epoch slot, 249 old-epoch frames admitted during the action word copy, 3,200 of 3,200 frames out, 175 to 214 cycles of latency | `make targets` (`latency_commit`), 7650433 |
-| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), 7650433 |
+| EOP accepted to first egress beat, 2 stages | reported | 79 to 82 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), this landing |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 175 to 178 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s8]`), 312f0e0 |
+| EOP accepted to first egress beat, 1 stage | reported | 63 to 66 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s1]`), ebee0fc |
+| EOP accepted to first egress beat, 12 stages | reported | 239 to 242 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s12]`), ebee0fc |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, no ingress stall, per-port order kept | `make targets` (`line_rate_64[top_s8]`), 312f0e0 |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops | `make targets` (`line_rate_64[top_s12]`), ebee0fc |
+| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,008 cycles (0.9992 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s8]`), 312f0e0 |
+| the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,024 cycles (0.9976 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s12]`), ebee0fc |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), 312f0e0 |
+| 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9967 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 312f0e0 |
+| 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 8,980 of 8,980 good frames out, 0.8776 of the offered good rate, no frame dropped for buffer space, corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 312f0e0 |
+| 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 190 to 198 cycles | `make targets` (`latency_eight_step_three_ports`), 312f0e0 |
+| the same while the fourth port sends budget frames back to back | at most 200 cycles | 190 to 198 cycles | `make targets` (`latency_budget_neighbour`), 312f0e0 |
+| the same with one budget frame every 32 cycles | at most 200 cycles | 190 to 199 cycles | `make targets` (`latency_budget_neighbour_paced`), 312f0e0 |
+| one budget frame in 200 among three-step frames on the fourth port, all four ports at the rate of 100GbE at 64 bytes (0.992 frames per cycle) | at most 200 cycles for the 8-step frames, the fourth port's loss within the stated cost (design review DR21) | 40 of 6,000 eight-step frames over 200 cycles, all on one lane, at most 205; the fourth port lost 151.5 slots against a stated cost of 298.5, 35.25 against 37.0 for the first long frame | `make targets` (`ethernet_rate_sparse_budget`), 312f0e0, fails |
+| the same at a frame every four cycles on every port (1.0 frames per cycle) | as above | 187 of 6,000 eight-step frames over 200 cycles, at most 207; loss 142.5 slots against 283 | `make targets` (`line_rate_sparse_budget`), 312f0e0, fails |
+| jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 175 to 185 cycles (median 178); the 307 frames fetched while their port wrote one jumbo and sent another, 175 to 183 | `make targets` (`latency_bank_wait`), 312f0e0 |
+| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost, every frame parsed with the configuration of its epoch | admission paused 31 cycles against a longest parse in flight of 32, every old-epoch frame admitted before every new-epoch one, 2,035 frames carrying the marks of the new parse configuration, 3,200 of 3,200 frames out, 178 to 218 cycles of latency (2,134 over 200, design review DR22) | `make targets` (`latency_commit`), 312f0e0 |
+| 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 
-The eight-stage runs of all 19 end-to-end tests passed on this RTL
-(7650433), with the eight-stage `scrub_every_ram`, `sim_speed` (188 cycles
-per second under traffic) and the exact-table stash drain (1,320 inserts at
-depth 256, each answered within 60 cycles). The range ends at the small sizes
-(`range_ends[top_small]`: 400 packets, exact hits, a hit on the last TCAM
-entry, a register at the last index, `BAD_INDEX` and `BAD_STAGE` answered)
-and at the large sizes (`range_ends[top_large]`, twelve stages, exact depth
-4,096, 256 TCAM entries, stateful depth 16,384) passed on 7650433.
+The eight-stage runs of all 19 end-to-end tests and the eight-stage
+`scrub_every_ram` passed on 312f0e0, and `sim_speed` gave 388 cycles per
+second under traffic on ebee0fc. The exact-table stash drain (1,320 inserts
+at depth 256, each answered within 60 cycles) and the range ends at the
+small sizes (`range_ends[top_small]`: 400 packets, exact hits, a hit on the
+last TCAM entry, a register at the last index, `BAD_INDEX` and `BAD_STAGE`
+answered) and at the large sizes (`range_ends[top_large]`, twelve stages,
+exact depth 4,096, 256 TCAM entries, stateful depth 16,384) passed on
+7650433 and were not run on the parser of this landing.
 
 `make test` holds every unit testbench, the model self-tests and the
 top-level set on the two-stage build with traffic on all four ports:
@@ -284,7 +287,12 @@ back to back on the AXI4-Lite port, and `tb_cmds.firmware_traffic_at_full_rate`
 writes descriptors and reads responses at the same time under traffic on
 every port (exact inserts and deletes, register and counter reads, a shadow
 write and a commit), each response and egress frame checked against the
-model.
+model. `tb_order` runs mixed traffic of every parse outcome on four
+ports, one port held at its 64 frames in flight across sequence wraps, a
+commit with old-epoch frames both parsed and waiting in the reorder stores,
+and control and scrub slots between released frames, each frame checked
+against the model and the release order against the rules of the parser
+format.
 
 ## Synthesis
 
@@ -305,10 +313,15 @@ does, and then repairs the design, because an unbuffered input with a wide
 fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
 otherwise leave a slew that placement never sees.
 
-`make synth` ran on this landing's RTL (7650433) for every unit but the port
-and control units, which ran on a44fea3, whose RTL is this landing's. The
-stage and deparser leaves that had figures from an earlier revision (51674c0)
-gave the same figures again.
+`make synth` ran on the parser's hierarchy on this landing's RTL: each
+parser row names the revision it ran on, and every file of that unit is the
+same there as in this landing. The other units ran on 7650433, and the port
+and control units on a44fea3, whose RTL of those units is this landing's,
+except that the stage's operation slots have since been grouped four to a
+leaf (`lgs_action_group`, eb0fa79) and `lgs_salu` takes its array number as a
+port, so the rows of `lgs_salu`, `lgs_action` and `lgs_stage` are from their
+earlier RTL. `lgs_top` was not synthesized again, so its row times the
+parser before the reorder store.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
 |---|---|---|---|---|---|---|
@@ -316,20 +329,27 @@ gave the same figures again.
 | `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | a44fea3 |
 | `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | a44fea3 |
 | `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | a44fea3 |
-| `lgs_parse_ctx` | 23,317 | 0 | 935.8 | 34.9 | 0 | 7650433 |
-| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | 7650433 |
-| `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | 7650433 |
-| `lgs_parse_step` | 5,407 | 0 | 166.8 | 50.2 | 0 | 7650433 |
-| `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | 7650433 |
-| `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | 7650433 |
-| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 7650433 |
-| `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 7650433 |
-| `lgs_parse_engine` (eight contexts) | 416,716 | 0 | 238.6 | 73.3 | 0 | 7650433 |
-| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | not kept | 4ab15fe |
-| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 7650433 |
-| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 7650433 |
-| `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 7650433 |
-| `lgs_parse` | 4,246,061 | 0 | **-181.9** (total -10,203.1) | 33.1 | 0 | 7650433 |
+| `lgs_parse_ctx` | 23,327 | 0 | 935.8 | 34.9 | 0 | ebee0fc |
+| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | ebee0fc |
+| `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | ebee0fc |
+| `lgs_parse_step` | 6,843 | 0 | 107.2 | 47.3 | 0 | 312f0e0 |
+| `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | ebee0fc |
+| `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | ebee0fc |
+| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | ebee0fc |
+| `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | ebee0fc |
+| `lgs_parse_finish` | 31,104 | 0 | 846.1 | 39.3 | 0 | ebee0fc |
+| `lgs_parse_engine` (eight contexts) | 448,678 | 0 | 192.9 | 80.3 | 0 | 312f0e0 |
+| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | ebee0fc |
+| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | ebee0fc |
+| `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | ebee0fc |
+| `lgs_parse_dispatch` | 4,648 | 0 | 209.6 | 33.1 | 64 | 312f0e0 |
+| `lgs_parse_fetch` | 27,892 | 0 | 377.1 | 33.1 | 2,052 | ebee0fc |
+| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | ebee0fc |
+| `lgs_parse_reorder` | 38,433 | 60 | 769.7 | 44.1 | 0 | ebee0fc |
+| `lgs_parse_arbiter` | 21,797 | 0 | 907.6 | 65.1 | 0 | ebee0fc |
+| `lgs_parse_region` | 10,124 | 0 | 394.0 | 33.1 | 0 | 5b2b6cc |
+| `lgs_parse_csum` (23,449 of its own) | 43,697 | 0 | 170.1 | 33.1 | 0 | 5b2b6cc |
+| `lgs_parse` | 4,135,194 | 240 | 295.4 | 38.5 | 0 | 5b2b6cc |
 | `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 7650433 |
 | `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 7650433 |
 | `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 7650433 |
@@ -365,27 +385,35 @@ was registered in its own leaf (`lgs_parse_window`) and the run extract moved
 to `lgs_parse_run`. `lgs_parse_ctx`, `_window` and `_run` differ from their
 figures on 38fefa4, for a reason not established. The timing of a leaf with
 tens of thousands of input bits is slow: `lgs_parse_key` (27,053 input bits)
-took 2,457 s in repair and 7,017 s in all, `lgs_parse_hit` 1,734 s, because
-the repair times the input ports again on every pass and the model writer
-searches the cone of every input bit. Each boundary model is written in a
-session of its own corner from the repaired netlist, and `MODEL_JOBS=2` runs
-the two side by side. The timing of the parse engine took 5,313 s.
+took 2,457 s in repair and 7,017 s in all on 7650433 (5,948 s of timing on
+ebee0fc), `lgs_parse_hit` 1,441 s, `lgs_parse_finish` 2,159 s and
+`lgs_parse_reorder` 1,617 s, because the repair times the input ports again
+on every pass and the model writer searches the cone of every input bit.
+Each boundary model is written in a session of its own corner from the
+repaired netlist, and `MODEL_JOBS=2` runs the two side by side. The timing
+of the parse engine took 3,308 s, and the parser's hierarchy, with up to
+three units side by side, about two and a half hours.
 
-`lgs_parse` misses the clock by 181.9 ps at WC, with a total negative slack
-of 10,203.1 ps. The failing paths start at the context port of an engine
-(`g_engine[7].u_engine/port_o`), run through the output arbiter's pick over
-the 64 contexts, where done, port and sequence number are compared in one
-cycle, to the arbiter's context free outputs, and end at `free_i` of another
-engine, whose boundary model asks 188.5 ps of setup. A register on the free
-outputs would remove the path and free a context one cycle later; it was not
-made. This is the second attempt at the parser's clock: the first, before the
-three-cycle step, missed by 529 ps in the read of the parse TCAM. The logic
-of `lgs_parse` outside its engines and its TCAM (dispatch, window fetch,
-output arbiter and checksum records) is 623,271 cells. `lgs_top` meets the
-clock because it times `lgs_parse` through its boundary model, which does not
-hold the paths inside it. The macro count and the Through figure of
-`lgs_action` and the Through figures of `lgs_stage` and the deparser's
-parents were not kept from their runs.
+`lgs_parse` meets the clock with +295.4 ps at WC and +38.5 ps at BC. Its
+worst path runs from an engine's context flags (`g_engine[6]`, `active_o`)
+to the dispatch leaf's `ctx_active_i`, whose boundary model asks 1,124.4 ps
+of setup because `copy_o` of the dispatch leaf is an OR over the 64 flags
+with no register. The fetch leaf likewise passes the port buffers' read data
+(`fetch_rdata_i`, `fetch_rvalid_i`) to the context window writes
+(`win_wr_o`) through logic alone. These are the only unregistered leaf
+outputs in the parser (the Through column), and neither reaches an output of
+`lgs_parse`, whose boundary model has no through arc. Every output of
+`lgs_parse` was traced in a separate OpenSTA session to a flop of the
+dispatch, fetch, order or checksum record leaf followed by buffers. The
+parser now holds 4,135,194 cells and 240 macros (four reorder stores of 60),
+150 cells of them its own, against 4,246,061 cells, no macros and 623,271
+cells of its own before the store, when it missed the clock by 181.9 ps in
+the output arbiter's search over the 64 contexts. Every leaf of its own
+logic is below 40,000 cells, the largest the reorder store leaf with 38,433.
+`lgs_top` meets the clock because it times `lgs_parse` through its boundary
+model, which does not hold the paths inside it. The macro count and the
+Through figure of `lgs_action` and the Through figures of `lgs_stage` and
+the deparser's parents were not kept from their runs.
 
 The hold figures of a parent are taken against fast-corner boundary models
 of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
@@ -399,7 +427,7 @@ at:
 | Unit | Leaves |
 |---|---|
 | `lgs_port_in` | itself |
-| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place` and eight `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; the dispatch, fetch, arbiter and checksum logic of `lgs_parse` itself |
+| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place`, `lgs_parse_finish` and eight `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; `lgs_parse_dispatch`, `_fetch`, `_order`, four `_reorder`, `_arbiter`, `_csum` and its two `_region` |
 | `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_group` (four operation slots that share the PHV input), `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
 | `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_csum` (twice), `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
 | `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
@@ -441,14 +469,16 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Fifteen leaves finished layout and met every target, and the netlists of
-fourteen of them left reset with known outputs in Icarus. The others were not run or did not
+Twenty-two of the 42 leaves finished layout and met every target on RTL
+that is this landing's for those leaves, and the netlists of twenty-one of them
+left reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
 declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
 `lgs_deparse_ipv4` were laid out on revision 51674c0, whose RTL of these
 leaves this landing leaves unchanged (they do not take the commit record,
-whose new bit is the only change to the files they compile), and the others
-on this landing's RTL (7650433). Figures from `syn/layout_report.py`, reset
+whose new bit is the only change to the files they compile), each leaf whose
+row names a revision on that revision, and the others on 7650433, whose RTL
+of those leaves is this landing's. Figures from `syn/layout_report.py`, reset
 check from `dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
 `lgs_deparse_gap` converged in five and four passes, from 5,574 and 3,608
 violations after the first, and of `lgs_port_in` in five from 4,461. The
@@ -466,15 +496,15 @@ their times count from there.
 | `lgs_port_in` | full size, 60% utilization | 19,403 | 14,490 | 0.63 | +151.0 / 0 | +16.7 | 0 | 19,139 of 19,139 | met, 10,011 s and 8.85 GB |
 | `lgs_deparse_l4` | full size | 14,271 | 1,515 | 0.44 | +344.9 / 0 | +30.8 | 0 | 15,678 of 15,678 | met, 6,867 s and 4.7 GB |
 | `lgs_deparse_gap` | full size | 20,633 | 3,914 | 0.44 | +630.9 / 0 | +18.4 | 0 | 19,378 of 19,378 | met, 4,147 s and 7.8 GB |
-| `lgs_parse_step` | full size | 7,508 | 848 | 0.48 | +65.2 / 0 | +39.6 | 0 | 7,547 of 7,547 | met, 1,657 s and 2.6 GB |
+| `lgs_parse_step` | full size, 0262aa9 | 9,074 | 1,015 | 0.47 | +40.6 / 0 | +36.3 | 0 | 9,187 of 9,187 | met, 921 s and 3.10 GB with two router threads (7,508 cells and +65.2 ps on 7650433, before the step-slot rule) |
 | `lgs_parse_policy` | full size | 12,733 | 1,476 | 0.42 | +507.3 / 0 | +38.4 | 0 | 12,158 of 12,158 | met, 3,400 s and 4.2 GB |
 | `lgs_parse_run` | full size | 21,664 | 2,309 | 0.44 | +138.3 / 0 | +20.6 | 0 | 22,872 of 22,872 | met, 6,577 s and 6.7 GB |
 | `lgs_deparse_csum` | full size, pins on M4 to M7 | 20,070 | 3,706 | 0.46 | +249.6 / 0 | +19.2 | 0 | 20,809 of 20,809 | met, 2,669 s and 8.05 GB |
 | `lgs_deparse_cfg` | full size | 30,256 | 3,759 | 0.48 | +348.1 / 0 | +36.6 | 0 | 29,000 of 29,000 | met, 1,797 s and 8.93 GB from global routing |
 | `lgs_deparse_build` | full size, 16% utilization, pins on M4 to M7 | 19,245 | 2,644 | 0.20 | +30.6 / 0 | +21.7 | 0 | 19,864 of 19,864 | met, 1,472 s and 9.90 GB from global routing |
 | `lgs_deparse_ipsum` | full size, pins on M4 to M7 | 25,046 | 4,220 | 0.43 | +380.3 / 0 | +23.3 | 0 | 25,652 of 25,652 | met, 2,903 s and 11.0 GB |
-| `lgs_deparse_beat` | full size, pins on M4 to M7 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 3,296 s and 8.32 GB; the reset check fails (see below) |
-| `lgs_xbar_slice` | full size, 40% utilization, pins on M4 to M7 | | | | | | | | stopped in global routing, with overflow left after 29 extra iterations (with pins on M4 and M5 alone its 3,726 pins did not fit the die at 40%); now set to 25% and not run again |
+| `lgs_deparse_beat` | full size, pins on M4 to M7, 3733b03 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 4,669 s and 6.91 GB with two router threads, the same figures as the earlier run (3,296 s, 8.32 GB); the reset check fails (see below) |
+| `lgs_xbar_slice` | full size, 25% utilization, pins on M4 to M7, 3733b03 | | | | | | | | stopped in global routing in the second attempt: the congestion reports after 5, 10 and 15 extra iterations each listed 20,000 congested cells (the report's limit) with a total overflow of 199,226, 207,706 and 189,917, so the overflow did not fall; the first attempt, at 40%, left overflow after 29 extra iterations |
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
@@ -485,11 +515,20 @@ their times count from there.
 | `lgs_parse_order` | full size, 4ab15fe | 6,064 | 785 | 0.45 | +423.8 / 0 | +35.9 | 0 | 5,986 of 5,986 | met, 1,005 s and 3.67 GB |
 | `lgs_parse_fetch` | full size, 40% utilization, pins on M4 and M5, 4ab15fe | | | | | | | | stopped in pin placement: 4,246 pins against 4,004 positions; not run again with pins on M4 to M7 |
 | `lgs_action_group` | full size, 40% utilization, pins on M4 to M7, 04e2331 | | 4,442 | 0.40 | | | | | stopped in the first pass of detailed routing at 12.7 GB, with 51,705 violations at 90% of the pass, to keep the machine out of memory |
-
-The other leaves of the table in Synthesis were not laid out on this RTL.
-The layouts of this landing ran with two router threads each (`NUM_CORES=2`),
-two side by side, because the router's memory grows with its thread count.
-The parser's new leaves other than `lgs_parse_order` were not laid out:
+| `lgs_deparse_pack_high` | full size, 30% utilization, pins on M4 to M7, 3733b03 | 27,114 | 2,990 | 0.35 | +624.5 / 0 | +32.1 | 0 | 29,126 of 29,126 | met, 7,816 s and 8.46 GB with two router threads |
+| `lgs_exact` | depth 256, 40% utilization, 3733b03 | | | | | | | | killed by the kernel's out-of-memory killer in the first pass of detailed routing at 17.1 GB, 21 minutes into the pass and 4,895 s into the run, beside another layout and the per-landing checks |
+| `lgs_parse_dispatch` | full size, 0262aa9 | 6,021 | 694 | 0.46 | +201.2 / 0 | +28.5 | 0 | 6,185 of 6,185 | met, 522 s and 2.36 GB with two router threads |
+| `lgs_parse_region` | full size, 0262aa9 | 12,804 | 1,498 | 0.45 | +196.2 / 0 | +31.5 | 0 | 14,221 of 14,221 | met, 950 s and 4.06 GB with two router threads |
+The other leaves of `LEAVES` were not laid out on this RTL. The layouts ran
+with two router threads each (`NUM_CORES=2`), at most two large ones side by
+side, because the router's memory grows with its thread count and the die.
+`lgs_exact` at depth 256 reached 17.1 GB within 21 minutes of detailed
+routing, beside `lgs_deparse_beat` and the per-landing checks, and was killed
+by the kernel. The second attempt at `lgs_xbar_slice`, at 25% utilization,
+showed no fall of the global-route overflow over 15 extra iterations, so
+neither 40% nor 25% utilization routes it, and a cut that keeps the
+crossbar's wide input inside a larger leaf is the remaining choice. The parser's
+finish, reorder and output leaves were not laid out:
 `lgs_parse_finish` takes the results of its engine's eight contexts and
 `lgs_parse_reorder` those of the eight engines (about 30,000 input pins
 each), and `lgs_parse_arbiter` the read data of the four stores, so each is
@@ -507,116 +546,113 @@ The reset check takes, per leaf, the data outputs that a valid qualifies,
 each with the valid and a reason (`QUALIFIED` in `dv/gl/reset_check.py`). A
 valid of the leaf itself is checked as a control output and its data while
 it is high. A valid of the parent is looked up in the parent's RTL and the
-data bits are counted, not checked. `data_o` of `lgs_deparse_beat` is listed,
-qualified by `tx_tvalid_o` of `lgs_deparse_lane` from the lane's own reset
-flop; on the earlier check, which took it for a control output, its netlist
-failed (1,085 unknown of 1,100 samples), and the new check has not been run
-on that netlist, which is not on this machine. The reset check passed on the
-netlists laid out in this landing (`lgs_ctrl_host` with 6 control outputs and
-32 bits fed by unreset state or RAM data, `lgs_deparse_emit` with 1 output
-known after a flush and 256 such bits, `lgs_ctrl_engine` with 3 control
-outputs and 688 such bits, `lgs_parse_order` with 4 control outputs and 283
-such bits), and earlier on fourteen others (`lgs_deparse_ipsum`
-with 1 control output and 2,120 output bits fed by unreset state or RAM data,
-`lgs_deparse_cfg`
-with 1 control output and 2 outputs set by reset, `lgs_deparse_build` with 4
-control outputs and 2,771 output bits fed by unreset state or RAM data,
-`lgs_deparse_csum` with 1 control output and 2,120 such bits,
-`lgs_parse_run` with 1 output set by reset and 1 known after a flush,
-`lgs_tcam` with 2
-control outputs checked and 40 output bits fed by unreset state or RAM data,
-`lgs_port_in` with 7 control outputs checked and 1,050 bits counted,
-`lgs_deparse_gap` with `valid_o` known from the first cycle of reset,
-`lgs_deparse_l4`, whose valid fields of `region_o` and `part_o` are set by
-reset alone and were checked from the first cycle after it,
-`lgs_parse_step` with 1 control output and 4 other outputs set by reset,
-`lgs_parse_policy` with 2 outputs set by reset and 2 known after a flush,
-`lgs_deparse_region` and `lgs_deparse_ipv4`, and `lgs_xbar_crc`, which has no
-reset, after a flush of 16 cycles with known inputs) and on the synthesized netlists of `lgs_action_copy`,
-`lgs_action_slot`, `lgs_deparse_build`, `_cfg`, `_emit`, `lgs_stage_out`,
-`lgs_tcam` (128 entries) and `lgs_xbar_slice`. The check covers the control
-outputs by name and every other output bit whose fan-in, traced back through
-flops, holds only flops with reset, inputs and constants; bits fed by
-unreset state or RAM data are counted, not checked. The top-level check
-(`dv/gl/top_check.py`) passed on this RTL: `tb_e2e.ecmp_program` (300
-packets) on the two-stage build with the laid-out netlists of `lgs_port_in`
-(all four ports) and `lgs_xbar_crc` in place of their RTL, and in a second
-run with those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum` (the
-outer instance, whose parameters the layout takes; the inner one stays RTL).
+data bits are counted, not checked. A leaf left with no checked output fails,
+because its check could not fail, and so do a netlist port that the header
+and its declarations disagree on, a cell connection the parser does not read
+and a net without a driver, which would otherwise excuse the outputs behind
+it. `data_o` of `lgs_deparse_beat` is listed, qualified by `tx_tvalid_o` of
+`lgs_deparse_lane` from the lane's own reset flop, and it is the leaf's only
+output, so the check fails on its netlist with nothing to check (the earlier
+check, which took it for a control output, failed with 1,085 unknown of
+1,100 samples). With these rules the check passed on the netlists laid out on
+this machine: `lgs_ctrl_host` (6 control outputs, 32 bits fed by unreset
+state or RAM data), `lgs_deparse_emit` (1 output known after a flush, 256
+such bits), `lgs_ctrl_engine` (3 control outputs, 688 such bits),
+`lgs_parse_order` (4 control outputs, 283 such bits),
+`lgs_deparse_pack_high` (1 control output, 2,050 such bits),
+`lgs_parse_dispatch` (2 control outputs and 8 set by reset alone),
+`lgs_parse_step` (1 control output and 5 set by reset alone) and
+`lgs_parse_region` (1 control output, 16 such bits). The earlier version of
+the check passed on the netlists of thirteen other leaves, laid out on other
+machines and not kept (`lgs_deparse_ipsum`, `_cfg`, `_build`, `_csum`,
+`_gap`, `_l4`, `_region`, `_ipv4`, `lgs_parse_run`, `lgs_parse_policy`,
+`lgs_tcam`, `lgs_port_in` and `lgs_xbar_crc`), and on the synthesized
+netlists of `lgs_action_copy`, `lgs_action_slot`, `lgs_deparse_build`,
+`_cfg`, `_emit`, `lgs_stage_out`, `lgs_tcam` (128 entries) and
+`lgs_xbar_slice`. The check covers the control outputs by name and every
+other output bit whose fan-in, traced back through flops, holds only flops
+with reset, inputs and constants; bits fed by unreset state or RAM data are
+counted, not checked.
+
+The top-level check (`dv/gl/top_check.py`) runs `tb_e2e.ecmp_program` (300
+packets) on the two-stage build with every given netlist that an instance
+takes in place of its RTL. It fails on a netlist that no instance takes,
+on ports that differ from the RTL's in name or width, on a header parameter
+it does not read and on a second netlist of one leaf, and it lists the
+netlists left out with their reason. On this RTL it passed with the
+laid-out netlists of `lgs_deparse_emit` and `lgs_parse_order`, and again with
+those and `lgs_deparse_pack_high`, with `lgs_ctrl_host` and
+`lgs_ctrl_engine` left out because they were laid out at the eight-stage
+parameters. A further run that added the netlists of
+`lgs_ctrl_host`, `lgs_ctrl_engine` and `lgs_deparse_beat` was not completed. On earlier RTL it passed with the netlists of
+`lgs_port_in` (all four ports) and `lgs_xbar_crc`, and in a second run with
+those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: nineteen of the 41 leaves
-  finished layout and met every target (see Layout), and the others were not
-  run on this RTL or did not finish. `lgs_action_group` did not route in its
-  first pass at 40% utilization (51,705 violations), the slot leaf it
-  replaces was killed by the out-of-memory killer at 16 GB, `lgs_salu` at
-  depth 256 at 9.4 GB, and `lgs_xbar_slice` left global-route overflow at 40%
-  utilization. The parser's finish, store and output leaves are set by their
-  pins (about 30,000 input pins for the finish and store leaves) and were not
-  laid out. The reset check of `lgs_deparse_beat` with its qualified data
-  output was not run on its netlist. A full `make pnr` on this machine takes
-  many hours, with at most two layouts side by side. The top-level gate-level
-  check takes every laid-out leaf that the two-stage build holds, but was not
-  run on this landing; it last passed with the netlists of `lgs_port_in`,
-  `lgs_xbar_crc` and four deparser leaves.
-- `make synth` was not run on this landing's parser: `lgs_parse_order`,
-  `_reorder`, `_finish`, `_arbiter`, `_dispatch`, `_fetch` and `_csum` are
-  now leaves of `lgs_parse`, and the 181.9 ps miss of `lgs_parse` below was
-  measured on the earlier arbiter, whose search over the 64 contexts is gone.
-  Neither `lgs_parse` nor `lgs_top` has a figure on this RTL.
+- Release 1.0 is not declared. `make pnr` has not passed: twenty-two of the 42
+  leaves finished layout and met every target (see Layout), and the others
+  were not run on this RTL or did not finish. `lgs_xbar_slice` left
+  global-route overflow in both attempts (40% and 25% utilization),
+  `lgs_action_group` did not route in its first pass at 40% utilization
+  (51,705 violations) after the slot leaf it replaces was killed by the
+  out-of-memory killer at 16 GB, `lgs_salu` at depth 256 was killed at
+  9.4 GB, and `lgs_stage_out` was stopped with 20,449 violations. The
+  parser's finish, store and output leaves are set by their pins (about
+  30,000 input pins for the finish and store leaves) and were not laid out.
+  A full `make pnr` on this machine takes many hours, with at most two
+  layouts side by side. The reset check fails on `lgs_deparse_beat`, whose
+  only output is data qualified by its parent's valid, so the leaf holds
+  nothing the check can test. The top-level gate-level check took the
+  netlists of three laid-out leaves on this RTL (see Layout).
+- `make synth` was not run for `lgs_top` on this RTL, and the rows of
+  `lgs_salu`, `lgs_action` and `lgs_stage` are from their RTL before the
+  operation slots were grouped and the stateful array number became a port.
 - The RAM wrapper maps each reorder store onto 60 `fakeram7_128x64` macros,
   the smallest tiling by macro area (20,640 against 22,755 um2), where the
-  architecture's memory table has 15 `fakeram7_64x256`. The finish,
-  reorder and output leaves of the parser were synthesized without timing.
-- `make synth` of the changed step and dispatch leaves (7538ba6, 7d38a06)
-  gave +129.6 ps and +183.2 ps of WC setup slack, from the designer's runs,
-  whose cell counts and hold figures were not kept, so the table above still
-  shows the earlier step leaf. Dispatch breaks ties of its engine placement
-  toward the engine that holds fewer contexts, which spreads long frames so
-  that every engine has one to take its spare steps.
+  architecture's memory table has 15 `fakeram7_64x256`.
+- Two leaves of the parser have outputs that are not registered: `copy_o` of
+  `lgs_parse_dispatch` (an OR over the 64 context flags) and `win_wr_o` of
+  `lgs_parse_fetch` (the port buffers' read data steered into the context
+  windows). The architecture registers every leaf boundary, and the layout's
+  port delays assume it, so these paths are held to what the input and
+  output delays leave of the period. `lgs_parse` meets the clock with them.
 - `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
-  `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250) and
-  `lgs_parse_place` (42,995) are above the 40,000 cells of a layout leaf.
+  `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250), `lgs_parse_place`
+  (42,995) and `lgs_cntmtr` (41,721) are above the 40,000 cells of a layout
+  leaf. The parser's engine leaves are cut only at the three registers of
+  the step, as the architecture requires, and the counter and meter is laid
+  out at full size because its sizes are fixed.
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- Budget frames beside line-rate traffic. With budget frames back to back on
-  one port, 21 of 1,800 eight-step frames of the other three ports took 201
-  to 213 cycles from EOP to the first egress beat
-  (`tb_targets.latency_budget_neighbour`, listed in `dv/known_failures.txt`),
-  measured before the reorder store and the step-slot rule and not measured
-  again. With the store and the rule, the parse unit case
-  `test_budget_port_beside_line_rate` sees at most 48 cycles from pop to slot
-  (mean 40.3) against the 44 of the latency budget, with 7.78 of 8 steps per
-  cycle in use (6.55 and 60 cycles before). The store adds three cycles to
-  the 36 of a lone frame, and an eight-step port at line rate sits at exactly
-  its step share, so its frames often rank below the budget port's. Without
-  the share tier every figure tried was within 44, which the architecture's
-  rule does not allow. Earlier attempts: eight contexts per engine instead of
-  six (kept) and a per-port limit of six early frames (6.42 steps per cycle,
-  not taken).
-- With 10% budget-exhausting frames among back-to-back 64-byte frames
-  (`tb_targets.line_rate_budget`, listed) the good rate is 0.668 of the
-  offered rate against the design review's bound of 0.766 (0.580 with six
-  contexts per engine), with no frame corrupted or out of order. Frames wait
-  behind the budget frame of their own port and the backlog outgrows the
-  port buffers (1,351 frames dropped for buffer space, 1,214 of them good).
-  With a share of 32 contexts per port instead of the 16 that the tests
-  program the figure was 0.687, so the share does not set the limit. The
-  good frames offer 6.6 steps per cycle, below the parser's eight, and
-  every context is held through the reorder wait, so the 64 contexts are
-  the likely limit. This is the best figure after two attempts.
+- Eight-step latency beside sparse budget frames. With one budget frame in
+  200 among three-step frames on one port and eight-step frames on the other
+  three, all at the rate of four 100GbE ports at 64 bytes, 40 of 6,000
+  eight-step frames take 201 to 205 cycles from EOP to the first egress beat,
+  all on one lane, after two of the eight long frames
+  (`tb_targets.ethernet_rate_sparse_budget`, listed in
+  `dv/known_failures.txt`), and at a frame every four cycles on every port,
+  above that rate, 187 take up to 207 (`line_rate_sparse_budget`, listed).
+  This is the best figure after two attempts: the reorder store with the
+  step-slot rule (32 frames over, at most 202, at a frame every four cycles on
+  ebee0fc), then a step share of eight slots and the long-frame rank from the
+  eighth step's use cycle (312f0e0), which brought the budget-port unit case
+  from 48 to 44 cycles and kept the neighbour and three-port cases at 190 to
+  198 cycles. Without a budget port eight-step frames of three ports at line
+  rate already take 190 to 198 cycles, and in the parser's unit bench the
+  store line (offer, write, release wait and hand-off) takes 8 to 14 cycles
+  against the 10 of the latency budget, so a few cycles of release wait
+  while the budget port drains its backlog take them over.
 - A commit under full line rate adds its pause to the latency of the frames
   behind it until the traffic eases, because the parser admits at most one
-  frame per cycle: in `tb_targets.latency_commit` the pause was 29 cycles and
-  2,134 of 3,200 frames took 201 to 214 cycles. The latency target is stated
-  for steady traffic (design review DR17).
-- The limit of 16 frames being parsed per port holds one port of frames of
-  16 steps or more below its line rate even when the other ports are idle
-  (about 0.21 frames per cycle with the earlier limit of 12; not measured at
-  16).
+  frame per cycle: in `tb_targets.latency_commit` the pause was 31 cycles and
+  2,134 of 3,200 frames took 201 to 218 cycles. The latency target is stated
+  for steady traffic (design review DR17 and DR22).
+- A port of frames of 16 steps or more is held by its context share (32 of
+  the 64 contexts at reset) and its step share alone. Its rate with the other
+  ports idle was not measured on this RTL.
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
   `tb_targets.latency_bank_wait`, but that case, with good frames only, also
@@ -635,8 +671,10 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   lane credit proofs cover each end on its own unit (`lgs_parse_dispatch` at
   64 and 128 credits, `lgs_deparse_lane` at 4 header rows, where a run at 64
   rows was undecided after 20 minutes); that every admitted frame reaches its
-  lane exactly once is assumed, not proved. The parser output arbiter is
-  proved to a bound of 10 cycles at 32 contexts.
+  lane exactly once is assumed, not proved. The dispatch's limit of 64
+  frames in flight per port is checked to a bound of 205 cycles, within which
+  a port reaches it, and not proved unbounded, and its share rule is proved
+  with 16 of the 64 contexts live.
 - The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
   miter, because eqy compares from any state and cannot take the input
   bound (M26) or the invariant of the unreset argument buffer (M28) that
@@ -665,7 +703,7 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
   frames to leave it unchanged.
 - The gate-level reset check does not check output bits fed by unreset state
   or RAM data, and Icarus runs it without delays.
-- At twelve stages the EOP-to-first-beat latency is 236 to 239 cycles; the
+- At twelve stages the EOP-to-first-beat latency is 239 to 242 cycles; the
   200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
   because the meter colour arrives five cycles after its request and every
@@ -677,13 +715,9 @@ outer instance, whose parameters the layout takes; the inner one stays RTL).
 - The area goals of the architecture were missed after two attempts, with the
   best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
-  against 1,100,000. On this RTL they are 631,457, 416,716 (eight contexts
-  per engine) and 1,250,477 (`make synth`).
-- `lgs_parse` misses the 1,667 ps clock by 181.9 ps at WC in `make synth`,
-  the best figure after two attempts, on the path from an engine's context
-  port through the output arbiter's pick to another engine's context free
-  input (see Synthesis). Its own logic outside the engines and the TCAM,
-  623,271 cells, is not split into layout leaves.
+  against 1,100,000. The parse engine is 448,678 cells on this RTL (eight
+  contexts per engine and the finish leaf), and `lgs_action` 631,457 and
+  `lgs_stage` 1,250,477 on 7650433 (`make synth`).
 - The four deparser lanes differ only in their `LANE` parameter, which the
   parent's black box of `lgs_deparse_lane` does not tell apart. The outer
   instance of the checksum step keeps three register stages of a record that
