@@ -96,7 +96,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # positions.
 FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
   lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
-  lgs_deparse_beat lgs_stage_out
+  lgs_deparse_beat lgs_stage_out lgs_parse_fetch
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -107,7 +107,7 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 # overflow after 29 extra iterations. The high byte packer asked 615 um of
 # perimeter at 40% with its 6,408 pins, against 330 um. The IPv4 checksum leaf
 # has 4,296 pins against 4,136 positions on M4 and M5 at 40%, the egress beat
-# leaf 4,660 against 2,932.
+# leaf 4,660 against 2,932, the window fetch 4,246 against 4,004.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
 UTILIZATION_lgs_stage_out = 22
