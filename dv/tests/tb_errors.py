@@ -17,7 +17,7 @@ from env import mac, regs
 from env.backdoor import (ACTION, COUNTER, EXACT, METER, SALU0, SALU1, TABLES, Backdoor,
                           action_index, dbe_loc, decode_entry, exact_index)
 from env.lgs import CommandFailed
-from env.monitor import SLOT_CTRL, SLOT_SCRUB
+from env.monitor import FRAME_SLOTS, SLOT_CTRL, SLOT_SCRUB
 from env.top import Env
 from env.traffic import FrameMaker
 
@@ -1690,5 +1690,184 @@ async def scrub_write_backs_during_searches(dut):
     await e.harness.cycles(SETTLE)
     dut._log.info("%d inserts with moves during the passes, %d frames", len(moved), traffic.sent)
     e.checks.expect("inserts with moves while the passes ran", True, len(moved) > 0)
+    await e.finish()
+    e.checks.done()
+
+
+# packet reads against the write-back of a scrub correction
+
+WRITE_BACK_WORD = 40
+WRITE_BACK_PORT = 2
+WRITE_BACK_QUEUE = 5
+WRITE_BACK_STAGES = 2
+WRITE_BACK_INTERVAL = 16
+WRITE_BACK_LEAD = 24
+# a stage writes a scrub correction back in t+9, two cycles after its read in t+7
+SCRUB_WRITE_BACK = 2
+# packet reads against the scrub read of the same word: t+9, then t+8, t+10 and one ahead of it
+WRITE_BACK_TARGETS = (SCRUB_WRITE_BACK, 1, 3, -1)
+WRITE_BACK_ATTEMPTS = 3
+FIRST_DELTA = -40
+
+
+def write_back_program(fw, stages):
+    """Every packet misses and runs word 40: stage 0 sets the egress port, stage 1 the queue."""
+    fw.action_word(0, WRITE_BACK_WORD, S.action_word(
+        [S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src_kind=S.SRC_ACTION_DATA)]))
+    fw.stage_policy(0, default_action=WRITE_BACK_WORD, default_data=WRITE_BACK_PORT)
+    fw.action_word(1, WRITE_BACK_WORD, S.action_word(
+        [S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src_kind=S.SRC_ACTION_DATA)]))
+    fw.stage_policy(1, default_action=WRITE_BACK_WORD, default_data=WRITE_BACK_QUEUE)
+
+
+class WordWatch:
+    """Cycles in which watched RAM words change, sampled between clock edges."""
+
+    def __init__(self, e, locations):
+        self.e = e
+        self.changes = {location: [] for location in locations}
+        self.running = True
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        backdoor, harness = self.e.backdoor, self.e.harness
+        last = {location: backdoor.read(*location) for location in self.changes}
+        while self.running:
+            await FallingEdge(self.e.dut.clk)
+            await ReadOnly()
+            for location, changes in self.changes.items():
+                word = backdoor.read(*location)
+                if word != last[location]:
+                    changes.append((harness.cycle, word))
+                    last[location] = word
+
+
+async def write_back_round(e, frame, delta, label):
+    """One scrub correction of word 40 in the packets' bank of both stages and one packet sent
+    `delta` cycles after the request of that scrub slot is due.
+
+    Returns the cycles from the scrub read of word 40 to the packet's read, placed from the two
+    slots at the parser output, and whether the packet read every stage's copy in the cycle of
+    its write-back as the RAM arrays showed it, or None without exactly one slot of each.
+    """
+    copy = 1 + (e.model.epoch & 1)
+    start = await scrub_index(e)
+    await scrub_pass(e, start, (WRITE_BACK_WORD - WRITE_BACK_LEAD - start) % 256 or 256, 1)
+    first = await scrub_index(e)
+    ahead = (WRITE_BACK_WORD - first) % 256
+    assert 4 <= ahead <= WRITE_BACK_LEAD, f"{label}: scrub index {first} is {ahead} words before word 40"
+
+    # a flip of opcode bit 0 of slot 0 makes the raw stored word a no-op, which the egress would show
+    locations = [(ACTION, stage, copy, WRITE_BACK_WORD) for stage in range(WRITE_BACK_STAGES)]
+    for location in locations:
+        await plant(e, location, bit=0)
+    await clear_ecc(e)
+    errors = len(e.scoreboard.errors)
+    packets = len(e.model.packets)
+    egress = [len(sink.frames) for sink in e.sinks]
+    watch = WordWatch(e, locations)
+
+    await e.lgs.write(regs.SCRUB_INTERVAL, WRITE_BACK_INTERVAL)
+    origin = e.harness.cycle
+    await e.harness.cycles(max(1, WRITE_BACK_INTERVAL * (ahead + 1) + delta))
+    e.sources[0].send(mac.good(frame))
+    while (await scrub_index(e) - first) % SCRUB_WRAP <= ahead:
+        await e.harness.cycles(WRITE_BACK_INTERVAL)
+    await e.lgs.write(regs.SCRUB_INTERVAL, 0)
+    await e.scoreboard.drain()
+    await e.harness.cycles(16 * e.params["NUM_STAGES"] + 40)
+    watch.running = False
+
+    scrub = [slot for slot in scrub_slots_since(e, origin) if slot.index == (first + ahead) % SCRUB_WRAP]
+    sent = [slot for slot in e.monitor.slots if slot.kind in FRAME_SLOTS and slot.cycle >= origin]
+    e.checks.expect(f"{label}: scrub slots of word 40, packet slots", (1, 1), (len(scrub), len(sent)))
+    if len(scrub) != 1 or len(sent) != 1:
+        e.backdoor.forget()
+        return None
+    scrub, sent = scrub[0], sent[0]
+    e.checks.expect(f"{label}: packet slot after the scrub slot, monitor cycles against ts_pipe",
+                    sent.ts_pipe - scrub.ts_pipe, sent.cycle - scrub.cycle)
+
+    # Stage k takes a slot 16k cycles after the parser output, so its reads and its write-back
+    # follow from the monitor's cycles. A write in cycle c shows in the RAM array from the
+    # falling edge of c+1.
+    stages = e.model.stages[:WRITE_BACK_STAGES]
+    scrub_reads = [stage.action_read(scrub.cycle) for stage in stages]
+    reads = [stage.action_read(sent.cycle) for stage in stages]
+    offset = reads[0] - scrub_reads[0]
+    written = [[(cycle - 1, word) for cycle, word in watch.changes[location]] for location in locations]
+    e.checks.expect(f"{label}: write-backs of word 40 by stage, cycle and word, seen in the RAM arrays",
+                    [[(read + SCRUB_WRITE_BACK, e.backdoor.original(location))]
+                     for read, location in zip(scrub_reads, locations)], written)
+    collided = all(len(writes) == 1 and writes[0][0] == read for writes, read in zip(written, reads))
+    e.dut._log.info("%s: sent %d cycles after the scrub request was due, packet reads %s and "
+                    "write-backs %s by stage, %d cycles after the scrub reads %s", label, delta,
+                    reads, [[cycle for cycle, _ in writes] for writes in written], offset, scrub_reads)
+
+    # one scrub read of the damaged copy in each stage, and one more for every packet read
+    # that meets the stored word, up to t+9 of the scrub slot
+    stimulus = f"{label}, packet read {offset} cycles after the scrub read"
+    stored = sum(1 for read, scrub_read in zip(reads, scrub_reads) if read <= scrub_read + SCRUB_WRITE_BACK)
+    await check_counts(e, stimulus, len(locations) + stored, 0)
+    await check_model_counts(e, stimulus)
+    e.checks.expect(f"{stimulus}: IRQ_STATUS.ECC_DBE", 0,
+                    await e.lgs.read(regs.IRQ_STATUS) & regs.IRQ_ECC_DBE)
+    e.checks.expect(f"{label}: damaged copies after the correction", [], e.backdoor.damaged())
+
+    out = [item for sink, count in zip(e.sinks, egress) for item in sink.frames[count:]]
+    e.checks.expect(f"{label}: egress lane, port and queue of the packet and its ts_ingress",
+                    [(0, WRITE_BACK_PORT, WRITE_BACK_QUEUE, sent.ts_ingress)],
+                    [(item.lane, item.user["egress_port"], item.user["queue"], item.user["ts_ingress"])
+                     for item in out])
+    pkt = e.model.packets[max(e.model.packets)]
+    e.checks.expect(f"{label}: model packets, egress port and queue",
+                    (packets + 1, WRITE_BACK_PORT, WRITE_BACK_QUEUE),
+                    (len(e.model.packets), pkt.egress.tuser.egress_port, pkt.egress.tuser.queue))
+    e.checks.expect(f"{label}: scoreboard mismatches of the packet", [], e.scoreboard.errors[errors:])
+    e.backdoor.forget()
+    return offset, collided
+
+
+@cocotb.test()
+async def action_read_in_scrub_write_back(dut):
+    """A packet reads a damaged action word in the cycle in which a scrub slot writes its
+    correction back: it decodes the stored word and reports the error again. The send is moved
+    until that read meets the write-back that the RAM arrays show, and further rounds read in
+    t+8 and t+10 of the scrub slot and ahead of its read."""
+    e = await bring_up(dut, 54, [write_back_program])
+    maker = FrameMaker(54)
+    frame = maker.sized(64)
+    copy = 1 + (e.model.epoch & 1)
+    op = S.op(S.ALU_SET, P.B(P.B_EGRESS_PORT), src_kind=S.SRC_ACTION_DATA)
+    stored = e.backdoor.read(ACTION, 0, copy, WRITE_BACK_WORD)
+    assert stored & ((1 << S.OP_BITS) - 1) == op, "slot 0 of the action word is not in the low bits of the RAM word"
+
+    # the first round finds the distance between a send and the packet's read
+    result = await write_back_round(e, frame, FIRST_DELTA, "first round")
+    assert result is not None, "first round: no packet and scrub slot pair"
+    offset, collided = result
+    lag = offset - FIRST_DELTA
+    met = {offset: collided}
+
+    def reached(target):
+        return target in met or target < 0 and min(met) < 0
+
+    for target in WRITE_BACK_TARGETS:
+        for attempt in range(WRITE_BACK_ATTEMPTS):
+            if reached(target):
+                break
+            delta = target - lag
+            result = await write_back_round(e, frame, delta, f"target {target}, attempt {attempt}")
+            if result is None:
+                break
+            offset, collided = result
+            met[offset] = met.get(offset, False) or collided
+            lag = offset - delta
+    dut._log.info("packet reads against the scrub read met, with a read in the write-back cycle "
+                  "of every stage: %s", sorted(met.items()))
+    e.checks.expect("packet read in the write-back cycle of both stages (t+9 of the scrub slot)",
+                    True, met.get(SCRUB_WRITE_BACK, False))
+    e.checks.expect("packet reads in t+8 and t+10 of the scrub slot and ahead of its read met",
+                    (True, True, True), (1 in met, 3 in met, min(met) < 0))
     await e.finish()
     e.checks.done()
