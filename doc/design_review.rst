@@ -234,7 +234,8 @@ reviewed with the requirements and the changed plan only.
      - high
      - The three units are built from leaf modules of under about 40,000
        cells: operation slot and write-back slice, crossbar slice and CRC
-       block, engine step datapath and context.
+       block, engine step datapath, and the context's control, window slice
+       and PHV slice.
      - leaf cell counts of ``make synth`` in the README
    * - DR14
      - With a 16-cycle stage the admission-to-streamer round trip at twelve

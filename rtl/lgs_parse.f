@@ -10,6 +10,9 @@ rtl/parse/lgs_parse_key.sv
 rtl/parse/lgs_parse_hit.sv
 rtl/parse/lgs_parse_step.sv
 rtl/parse/lgs_parse_place.sv
+rtl/parse/lgs_parse_ctx_ctrl.sv
+rtl/parse/lgs_parse_ctx_window.sv
+rtl/parse/lgs_parse_ctx_phv.sv
 rtl/parse/lgs_parse_ctx.sv
 rtl/parse/lgs_parse_window.sv
 rtl/parse/lgs_parse_run.sv

@@ -52,6 +52,7 @@ CHILDREN_lgs_parse_tcam = lgs_parse_store lgs_parse_policy
 CHILDREN_lgs_parse_csum = lgs_parse_region
 CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step \
   lgs_parse_window lgs_parse_run lgs_parse_extract lgs_parse_place lgs_parse_finish
+CHILDREN_lgs_parse_ctx = lgs_parse_ctx_ctrl lgs_parse_ctx_window lgs_parse_ctx_phv
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
 CHILDREN_lgs_action = lgs_action_group lgs_action_mem
@@ -93,17 +94,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # Pins go on M4 and M5, and on the leaves with the most pins also on M6 and
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
-# positions.
-FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
-  lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
-  lgs_deparse_beat lgs_stage_out
+# positions. The parse context window slice has 1,284 pins against 2,824
+# positions on M4 to M7 at 40%, about 1,610 of them on M4 and M5, and the PHV
+# slice 547 pins against about 1,630 and 930.
+FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx_window lgs_parse_ctx_phv \
+  lgs_deparse_build lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low \
+  lgs_deparse_pack_high lgs_deparse_beat lgs_stage_out
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
 # Utilization by leaf. Leaves whose pins need a longer perimeter than 40%
 # leaves them, from the perimeter that pin placement asks for, with some
-# margin. The parse context store has 10,550 pins, 3,992 positions on M4 and
-# M5 at 40%. The crossbar slice at 40% with pins on M4 to M7 left global-route
+# margin. The crossbar slice at 40% with pins on M4 to M7 left global-route
 # overflow after 29 extra iterations. The high byte packer asked 615 um of
 # perimeter at 40% with its 6,408 pins, against 330 um. The IPv4 checksum leaf
 # has 4,296 pins against 4,136 positions on M4 and M5 at 40%, the egress beat
@@ -111,7 +113,6 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
 UTILIZATION_lgs_stage_out = 22
-UTILIZATION_lgs_parse_ctx = 16
 UTILIZATION_lgs_deparse_pack_low = 30
 UTILIZATION_lgs_deparse_pack_high = 30
 UTILIZATION_lgs_xbar_slice = 25

@@ -14,10 +14,7 @@ module lgs_parse_ctx
     input  logic                [   BufWordW-1:0]      win_data_i,
     input  logic                                       apply_i,
     input  logic                                       last_i,
-    // the engine decodes the context of an update
-    /* verilator lint_off UNUSEDSIGNAL */
     input  lgs_parse_update_t                          apply_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  lgs_parse_write_t                           write_i,
     input  logic                                       free_i,
     output logic                                       active_o,
@@ -30,216 +27,142 @@ module lgs_parse_ctx
 );
 
   // control
-  logic                                     active_q;
-  logic                                     ready_q;
-  logic                                     done_q;
-  lgs_slot_kind_e                           kind_q;
-  logic             [ WordCountW-1:0]       words_need_q;
-  logic             [ WordCountW-1:0]       words_got_q;
-  lgs_parse_admit_t                         admit_q;
-  logic             [    CursorW-1:0]       limit_q;
-  lgs_perr_e                                perr_q;
-  lgs_policy_e                              policy_q;
-  logic             [            8:0]       payload_off_q;
-  logic             [ CsumLevelW-1:0]       level_q;
-  lgs_csum_info_t                           csum_q;
+  logic                              active;
+  logic                              ready;
+  lgs_parse_admit_t                  admit;
+  logic             [   CursorW-1:0] limit;
+  lgs_slot_kind_e                    kind;
+  lgs_perr_e                         perr;
+  lgs_policy_e                       policy;
+  logic             [           8:0] payload_off;
+  lgs_csum_info_t                    csum;
+  logic             [NumHeaders-1:0] hdr_valid;
 
-  // data
-  logic             [WindowBytes-1:0][ 7:0] window_q;
-  logic             [ ImageBytes-1:0][ 7:0] img_q;
-  logic             [       NumH-1:0][15:0] h_q;
-  logic             [       NumB-1:0][ 7:0] b_q;
-  logic             [ NumHeaders-1:0]       hdr_valid_q;
+  lgs_parse_ctx_ctrl u_ctrl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_i      (alloc_i),
+      .admit_i      (admit_i),
+      .win_ann_i    (win_ann_i),
+      .apply_i      (apply_i),
+      .last_i       (last_i),
+      .apply_data_i (apply_data_i),
+      .free_i       (free_i),
+      .active_o     (active),
+      .ready_o      (ready),
+      .done_o       (done_o),
+      .admit_o      (admit),
+      .limit_o      (limit),
+      .kind_o       (kind),
+      .perr_o       (perr),
+      .policy_o     (policy),
+      .payload_off_o(payload_off),
+      .csum_o       (csum),
+      .hdr_valid_o  (hdr_valid)
+  );
 
-  logic             [    CursorW-1:0]       alloc_limit;
-  logic             [ WordCountW-1:0]       alloc_words;
+  // window, cut into byte lanes of the buffer word
+  logic [BufWordBytes-1:0][7:0] win_data;
+
+  assign win_data = win_data_i;
+
+  for (genvar s = 0; s < CtxWinSlices; s++) begin : g_window
+    logic [WindowWords-1:0][CtxWinLanes-1:0][7:0] lanes;
+
+    lgs_parse_ctx_window u_window (
+        .clk_i   (clk_i),
+        .we_i    (win_we_i),
+        .word_i  (win_word_i),
+        .data_i  (win_data[s*CtxWinLanes+:CtxWinLanes]),
+        .window_o(lanes)
+    );
+
+    for (genvar w = 0; w < WindowWords; w++) begin : g_word
+      assign window_o[w*BufWordBytes+s*CtxWinLanes+:CtxWinLanes] = lanes[w];
+    end
+  end
+
+  // phv bytes and enables, an h container's enable on both of its bytes
+  logic [CtxPhvBytes-1:0]      phv_en;
+  logic [CtxPhvBytes-1:0][7:0] phv_data;
+  logic [CtxPhvBytes-1:0][7:0] phv;
 
   always_comb begin
-    alloc_limit = (admit_i.len > FrameLenW'(WindowBytes)) ? CursorW'(WindowBytes) :
-        CursorW'(admit_i.len);
-    alloc_words = WordCountW'((alloc_limit + CursorW'(BufWordBytes - 1)) >> $clog2(BufWordBytes));
-  end
-
-  // slot kind of the finished frame
-  lgs_slot_kind_e slot_kind;
-
-  always_comb begin
-    if ((apply_data_i.perr == PerrNone) || (apply_data_i.policy == PolicyContinue)) begin
-      slot_kind = SlotPkt;
-    end else if (apply_data_i.policy == PolicyCpu) begin
-      slot_kind = SlotPunt;
-    end else begin
-      slot_kind = SlotDrop;
+    for (int k = 0; k < ImageBytes; k++) begin
+      phv_en[k]   = write_i.img_en[k];
+      phv_data[k] = write_i.img_data[k];
+    end
+    for (int i = 0; i < NumH; i++) begin
+      phv_en[ImageBytes+2*i]     = write_i.h_en[i];
+      phv_en[ImageBytes+2*i+1]   = write_i.h_en[i];
+      phv_data[ImageBytes+2*i]   = write_i.h_data[i][15:8];
+      phv_data[ImageBytes+2*i+1] = write_i.h_data[i][7:0];
+    end
+    for (int i = 0; i < NumB; i++) begin
+      phv_en[ImageBytes+2*NumH+i]   = write_i.b_en[i];
+      phv_data[ImageBytes+2*NumH+i] = write_i.b_data[i];
     end
   end
 
-  // level a checksum role writes: an ip header after an outer l4 header opens the inner level
-  logic [CsumLevelW-1:0] role_level;
-
-  always_comb begin
-    role_level = level_q;
-    if ((apply_data_i.csum_role inside {CsumIpv4, CsumIpv6}) &&
-        (csum_q[level_q].l4_kind != L4None) && (level_q == CsumLevelW'(CsumOuter))) begin
-      role_level = CsumLevelW'(CsumInner);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q      <= 1'b0;
-      ready_q       <= 1'b0;
-      done_q        <= 1'b0;
-      kind_q        <= SlotNone;
-      words_need_q  <= '0;
-      words_got_q   <= '0;
-      admit_q       <= '0;
-      limit_q       <= '0;
-      perr_q        <= PerrNone;
-      policy_q      <= PolicyDrop;
-      payload_off_q <= '0;
-      level_q       <= '0;
-      csum_q        <= '0;
-    end else if (alloc_i) begin
-      active_q      <= 1'b1;
-      ready_q       <= 1'b0;
-      done_q        <= 1'b0;
-      kind_q        <= SlotNone;
-      words_need_q  <= alloc_words;
-      words_got_q   <= '0;
-      admit_q       <= admit_i;
-      limit_q       <= alloc_limit;
-      perr_q        <= PerrNone;
-      policy_q      <= PolicyContinue;
-      payload_off_q <= '0;
-      level_q       <= '0;
-      csum_q        <= '0;
-    end else begin
-      // ready from the cycle in which the last word is written, so the first key reads it
-      // in the cycle after
-      if (win_ann_i) begin
-        words_got_q <= words_got_q + 1'b1;
-        if (words_got_q + 1'b1 == words_need_q) begin
-          ready_q <= 1'b1;
-        end
-      end
-
-      // checksum records
-      if (apply_i) begin
-        unique case (apply_data_i.csum_role)
-          CsumIpv4, CsumIpv6: begin
-            level_q                    <= role_level;
-            csum_q[role_level].ip_kind <= (apply_data_i.csum_role == CsumIpv4) ? IpV4 : IpV6;
-            csum_q[role_level].ip_off  <= apply_data_i.csum_off;
-            csum_q[role_level].l4_kind <= L4None;
-            csum_q[role_level].l4_off  <= '0;
-            csum_q[role_level].l4_sum  <= lgs_csum_fold(apply_data_i.csum_raw);
-          end
-          CsumTcp, CsumUdp: begin
-            csum_q[level_q].l4_kind <= (apply_data_i.csum_role == CsumTcp) ? L4Tcp : L4Udp;
-            csum_q[level_q].l4_off  <= apply_data_i.csum_off;
-          end
-          default: ;
-        endcase
-      end
-
-      // finished frame
-      if (last_i) begin
-        done_q        <= 1'b1;
-        ready_q       <= 1'b0;
-        kind_q        <= slot_kind;
-        perr_q        <= apply_data_i.perr;
-        policy_q      <= apply_data_i.policy;
-        payload_off_q <= apply_data_i.payload_off;
-      end
-      if (free_i) begin
-        active_q <= 1'b0;
-        ready_q  <= 1'b0;
-        done_q   <= 1'b0;
-      end
-    end
-  end
-
-  // window
-  always_ff @(posedge clk_i) begin
-    for (int w = 0; w < WindowWords; w++) begin
-      if (win_we_i && (win_word_i == WordIdxW'(w))) begin
-        window_q[w*BufWordBytes+:BufWordBytes] <= win_data_i;
-      end
-    end
-  end
-
-  // phv
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      img_q       <= '0;
-      h_q         <= '0;
-      b_q         <= '0;
-      hdr_valid_q <= '0;
-    end else if (apply_i) begin
-      for (int k = 0; k < ImageBytes; k++) begin
-        if (write_i.img_en[k]) img_q[k] <= write_i.img_data[k];
-      end
-      for (int i = 0; i < NumH; i++) begin
-        if (write_i.h_en[i]) h_q[i] <= write_i.h_data[i];
-      end
-      for (int i = 0; i < NumB; i++) begin
-        if (write_i.b_en[i]) b_q[i] <= write_i.b_data[i];
-      end
-      hdr_valid_q <= hdr_valid_q | apply_data_i.hdr_mask;
-    end
+  for (genvar s = 0; s < CtxPhvSlices; s++) begin : g_phv
+    lgs_parse_ctx_phv u_phv (
+        .clk_i  (clk_i),
+        .clear_i(alloc_i),
+        .write_i(apply_i),
+        .en_i   (phv_en[s*CtxPhvSliceBytes+:CtxPhvSliceBytes]),
+        .data_i (phv_data[s*CtxPhvSliceBytes+:CtxPhvSliceBytes]),
+        .phv_o  (phv[s*CtxPhvSliceBytes+:CtxPhvSliceBytes])
+    );
   end
 
   // step view
   always_comb begin
-    view_o.ready     = ready_q;
-    view_o.port      = admit_q.port;
-    view_o.seq       = admit_q.seq;
-    view_o.limit     = limit_q;
-    view_o.frame_len = admit_q.len;
+    view_o.ready     = ready;
+    view_o.port      = admit.port;
+    view_o.seq       = admit.seq;
+    view_o.limit     = limit;
+    view_o.frame_len = admit.len;
   end
 
-  assign window_o = window_q;
-  assign active_o = active_q;
-  assign port_o   = admit_q.port;
-  assign seq_o    = admit_q.seq;
-  assign done_o   = done_q;
+  assign active_o = active;
+  assign port_o   = admit.port;
+  assign seq_o    = admit.seq;
 
   // finished slot
   always_comb begin
     result_o             = '0;
-    result_o.kind        = kind_q;
-    result_o.epoch       = admit_q.epoch;
-    result_o.port        = admit_q.port;
-    result_o.policy      = policy_q;
-    result_o.hdr_valid   = hdr_valid_q;
-    result_o.perr        = perr_q;
-    result_o.payload_off = payload_off_q;
-    result_o.frame_len   = admit_q.len;
-    result_o.buf_ptr     = admit_q.ptr;
-    result_o.ts_ingress  = admit_q.ts_ingress;
-    result_o.csum        = csum_q;
+    result_o.kind        = kind;
+    result_o.epoch       = admit.epoch;
+    result_o.port        = admit.port;
+    result_o.policy      = policy;
+    result_o.hdr_valid   = hdr_valid;
+    result_o.perr        = perr;
+    result_o.payload_off = payload_off;
+    result_o.frame_len   = admit.len;
+    result_o.buf_ptr     = admit.ptr;
+    result_o.ts_ingress  = admit.ts_ingress;
+    result_o.csum        = csum;
     for (int i = 0; i < NumW; i++) begin
-      result_o.phv.w[i] = {img_q[4*i], img_q[4*i+1], img_q[4*i+2], img_q[4*i+3]};
+      result_o.phv.w[i] = {phv[4*i], phv[4*i+1], phv[4*i+2], phv[4*i+3]};
     end
-    result_o.phv.h                   = h_q;
-    result_o.phv.b                   = b_q;
-    result_o.phv.b[CntIngressPort]   = 8'(admit_q.port);
-    result_o.phv.b[CntParseError]    = 8'(perr_q);
-    result_o.phv.b[CntEgressPort]    = 8'(admit_q.port);
+    for (int i = 0; i < NumH; i++) begin
+      result_o.phv.h[i] = {phv[ImageBytes+2*i], phv[ImageBytes+2*i+1]};
+    end
+    for (int i = 0; i < NumB; i++) begin
+      result_o.phv.b[i] = phv[ImageBytes+2*NumH+i];
+    end
+    result_o.phv.b[CntIngressPort]   = 8'(admit.port);
+    result_o.phv.b[CntParseError]    = 8'(perr);
+    result_o.phv.b[CntEgressPort]    = 8'(admit.port);
     result_o.phv.b[CntEgressQueue]   = '0;
     result_o.phv.b[CntEgressFlags]   = '0;
     result_o.phv.b[CntMirrorSession] = '0;
-    result_o.phv.h[CntFrameLen]      = 16'(admit_q.len);
-    result_o.phv.h[CntIngressTimeLo] = admit_q.ts_ingress[15:0];
-    result_o.phv.h[CntIngressTimeHi] = admit_q.ts_ingress[31:16];
+    result_o.phv.h[CntFrameLen]      = 16'(admit.len);
+    result_o.phv.h[CntIngressTimeLo] = admit.ts_ingress[15:0];
+    result_o.phv.h[CntIngressTimeHi] = admit.ts_ingress[31:16];
   end
 
-  `LGS_ASSERT_NEVER(AllocBusy_A, alloc_i && active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FreeNotDone_A, free_i && !done_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(WindowIdle_A, (win_we_i || win_ann_i) && !active_q, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(WindowOverrun_A, win_ann_i && (words_got_q == words_need_q), clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(WindowIdle_A, (win_we_i || win_ann_i) && !active, clk_i, !rst_ni)
   `LGS_ASSERT(WordAnnounced_A, win_ann_i |=> win_we_i, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(ApplyOnIdle_A, (apply_i || last_i) && (!active_q || done_q), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(ApplyUnfilled_A, (apply_i || last_i) && !ready_q, clk_i, !rst_ni)
 
 endmodule

@@ -41,6 +41,14 @@ package lgs_parse_pkg;
   localparam int unsigned ShiftW = 20;
   localparam int unsigned LenFieldW = 16;
 
+  // context store slices, byte lanes of every window word and bytes of the phv image (w, h,
+  // then b containers)
+  localparam int unsigned CtxWinLanes = 32;
+  localparam int unsigned CtxWinSlices = BufWordBytes / CtxWinLanes;
+  localparam int unsigned CtxPhvBytes = ImageBytes + 2 * NumH + NumB;
+  localparam int unsigned CtxPhvSliceBytes = 32;
+  localparam int unsigned CtxPhvSlices = CtxPhvBytes / CtxPhvSliceBytes;
+
   // entry actions
   localparam int unsigned NumFieldExtracts = 4;
   localparam int unsigned NumMarks = 2;
