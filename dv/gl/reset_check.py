@@ -4,13 +4,18 @@
 import argparse
 import gzip
 import os
+import random
 import re
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+sys.path.insert(0, str(ROOT / "dv"))
+
+import sim  # noqa: E402
+
+RTL = sim.RTL
 BUILD = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "gl"
 MACROS = Path(__file__).resolve().parent / "lgs_gl_macros.v"
 
@@ -18,13 +23,15 @@ MACROS = Path(__file__).resolve().parent / "lgs_gl_macros.v"
 CONTROL = re.compile(r"valid|ready|allow|done|busy|hit|write")
 EVENT = re.compile(r"_evt_o$")
 
-# Data outputs without reset that a valid qualifies, by leaf: (output, valid, reason). A
-# valid written parent.port belongs to the parent, which this check cannot simulate, so
-# those bits are counted as data fed by unreset state and left unchecked. A leaf left with
-# no checked output fails, because its check could not fail.
+# Data outputs without reset that a valid qualifies, by leaf: (output, valid, parent outputs,
+# reason). A valid written parent.port belongs to the parent. The check then runs the
+# parent's RTL with the netlist in place of the leaf beside the parent's RTL alone, both
+# driven by the parent's entry of STIMULUS, and compares the valid and, while it is high,
+# the parent outputs listed. A leaf left with no checked output fails, because its check
+# could not fail, and so does a parent run in which the valid never rises.
 QUALIFIED = {
     "lgs_deparse_beat": [
-        ("data_o", "lgs_deparse_lane.tx_tvalid_o",
+        ("data_o", "lgs_deparse_lane.tx_tvalid_o", ("tx_tdata_o",),
          "the parent sends data_o as tx_tdata_o, qualified by tx_tvalid_o from its own "
          "reset flop"),
     ],
@@ -41,7 +48,8 @@ def cell_models():
     models = sorted(cells.glob("asap7sc7p5t_*.v"))
     if not models:
         sys.exit(f"no cell models in {cells}")
-    return models
+    # taps, fillers and decaps, which a laid-out netlist may keep
+    return models + sorted(cells.glob("empty.v"))
 
 
 class CellLibrary:
@@ -225,10 +233,10 @@ def read_ports(netlist):
     """Module name and (direction, name, width) of the netlist's single module, in the
     order of its header. Raises ValueError on a port without exactly one declaration."""
     text = re.sub(r"\(\*.*?\*\)|//[^\n]*|/\*.*?\*/", " ", netlist.read_text(), flags=re.S)
-    modules = re.findall(r"^\s*module\s+(\S+)", text, re.M)
+    modules = re.findall(r"^\s*module\s+(\\\S+|\w+)", text, re.M)
     if len(modules) != 1:
         raise ValueError(f"expected one module, found {len(modules)}")
-    header = re.search(r"^\s*module\s+\S+\s*\((.*?)\)\s*;", text, re.M | re.S)
+    header = re.search(r"^\s*module\s+(?:\\\S+\s|\w+)\s*\((.*?)\)\s*;", text, re.M | re.S)
     if not header:
         raise ValueError("no port list in the module header")
     names = [name.strip() for name in header.group(1).split(",") if name.strip()]
@@ -252,22 +260,26 @@ def read_ports(netlist):
     for direction, name, _ in declared.values():
         if direction == "inout" or not re.fullmatch(r"\w+", name):
             raise ValueError(f"port {name} ({direction}) cannot be driven by the testbench")
-    return modules[0], [declared[name] for name in names]
+    # an escaped name of plain characters is the same identifier (\name and name)
+    module = modules[0][1:] if re.fullmatch(r"\\\w+", modules[0]) else modules[0]
+    return module, [declared[name] for name in names]
 
 
 def qualified_outputs(module, ports):
-    """Rows of QUALIFIED for the module, each (output, valid, parent, reason), after
-    checking that every port they name exists. Raises ValueError on a stale row."""
+    """Rows of QUALIFIED for the module, each (output, valid, parent, parent outputs, reason),
+    after checking that every port they name exists. Raises ValueError on a stale row."""
     outputs = {name for direction, name, _ in ports if direction == "output"}
     rows = []
-    for data, valid, reason in QUALIFIED.get(module, []):
+    for data, valid, carried, reason in QUALIFIED.get(module, []):
         if data not in outputs:
             raise ValueError(f"qualified output {data} is not an output of the netlist")
         parent, _, port = valid.rpartition(".")
         if not parent:
             if port not in outputs:
                 raise ValueError(f"valid {port} of {data} is not an output of the netlist")
-            rows.append((data, port, None, reason))
+            if carried:
+                raise ValueError(f"{data} has a valid of the leaf and parent outputs")
+            rows.append((data, port, None, (), reason))
             continue
         sources = [path for path in RTL.rglob(f"{parent}.sv")
                    if re.search(rf"^module\s+{parent}\b", path.read_text(), re.M)]
@@ -275,14 +287,17 @@ def qualified_outputs(module, ports):
             raise ValueError(f"no RTL of {parent}, the parent named for {data}")
         text = re.sub(r"//[^\n]*", "", sources[0].read_text())
         header = re.search(rf"^module\s+{parent}\b.*?^\);", text, re.M | re.S)
-        if not header or not re.search(rf"^\s*output\b[^;]*?\b{port}\s*,?\s*$",
-                                       header.group(0), re.M):
-            raise ValueError(f"{parent} has no output {port}")
+        for name in (port, *carried):
+            if not header or not re.search(rf"^\s*output\b[^;]*?\b{name}\s*,?\s*$",
+                                           header.group(0), re.M):
+                raise ValueError(f"{parent} has no output {name}")
+        if not carried:
+            raise ValueError(f"no output of {parent} is named to carry {data}")
         instances = re.findall(rf"^\s*{module}\b(?:\s*#\s*\(.*?\))?\s+\w+\s*\((.*?)\);",
                                text, re.M | re.S)
         if not any(re.search(rf"\.{data}\s*\(", body) for body in instances):
             raise ValueError(f"{parent} does not connect {data} of {module}")
-        rows.append((data, port, parent, reason))
+        rows.append((data, port, parent, tuple(carried), reason))
     return rows
 
 
@@ -294,7 +309,7 @@ def checks(ports, unreset, qualified):
     and counted otherwise. A leaf without control outputs also has every output that is
     not qualified checked after a flush with known inputs."""
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    qualifier = {data: (valid, parent) for data, valid, parent, _ in qualified}
+    qualifier = {data: (valid, parent) for data, valid, parent, _, _ in qualified}
     own_valids = {valid for valid, parent in qualifier.values() if parent is None}
 
     def unknown(expression):
@@ -378,6 +393,550 @@ def testbench(module, ports, checked, cycles):
     return "\n".join(lines) + "\n"
 
 
+def config_params(unit):
+    """Parameters a unit is laid out with, from the layout or synthesis lists of syn/config.mk."""
+    text = (ROOT / "syn" / "config.mk").read_text()
+    for prefix in ("LAYOUT_PARAMS_", "PARAMS_"):
+        match = re.search(rf"^{prefix}{unit}\s*=\s*(.*)$", text, re.M)
+        if match:
+            words = match.group(1).split()
+            return dict(zip(words[::2], words[1::2]))
+    return {}
+
+
+def parent_sources(parent):
+    """Sources of the smallest RTL file list that holds the parent."""
+    lists = [sim.read_filelist(path.name) for path in sorted(RTL.glob("*.f"))]
+    lists = [files for files in lists if any(path.stem == parent for path in files)]
+    if not lists:
+        raise ValueError(f"no file list holds {parent}")
+    return min(lists, key=len)
+
+
+def elaborate_parent(parent, leaf, work, reference=False):
+    """The parent's RTL as Verilog that Icarus reads, with the RAM wrappers on the platform
+    macros, as the flow builds them. The leaf is a black box, or with reference its RTL is
+    flattened in and the module is renamed <parent>__reference."""
+    # Initial values are dropped, as the flow drops them, so that all state starts unknown.
+    name = "reference" if reference else "parent"
+    params = " ".join(f"-G {key}={value}" for key, value in config_params(parent).items())
+    sources = " ".join(str(path) for path in parent_sources(parent))
+    blackbox = "" if reference else f"--blackboxed-module {leaf} "
+    script = [
+        f"read_verilog -lib {MACROS}",
+        f"read_slang -D SYNTHESIS -D LGS_MACROS --compat=vcs --ignore-assertions --top {parent} "
+        f"-I {RTL / 'include'} {blackbox}{params} {sources}",
+        "setattr -unset init",
+        "proc",
+        "bwmuxmap",
+        "flatten",
+        "opt_clean",
+        f"write_verilog -noattr {work / f'{name}.v'}",
+    ]
+    (work / f"{name}.ys").write_text("\n".join(script) + "\n")
+    run = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
+                          str(work / f"{name}.ys")], capture_output=True, text=True)
+    if run.returncode != 0:
+        raise ValueError(f"yosys failed on {parent}, see {name}.log")
+    text = (work / f"{name}.v").read_text()
+    if re.search(r"^\s*initial\b", text, re.M):
+        raise ValueError(f"the elaborated {parent} sets an initial value")
+    instances = len(re.findall(rf"^\s*{leaf}\s+(?:\\\S+\s|\w+)\s*\(", text, re.M))
+    if reference:
+        if instances or len(re.findall(r"^\s*module\b", text, re.M)) != 1:
+            raise ValueError(f"the reference {parent} is not one flat module")
+        text = re.sub(rf"^(\s*module\s+){parent}\b", rf"\g<1>{parent}__reference", text,
+                      count=1, flags=re.M)
+        (work / f"{name}.v").write_text(text)
+    elif not instances:
+        raise ValueError(f"the elaborated {parent} holds no instance of {leaf}")
+    return work / f"{name}.v", instances
+
+
+def leaf_shell(module, ports, blinded):
+    """The leaf as a shell around its renamed netlist. Every instance reports itself, and a
+    data output of the blinded list is driven unknown when the run names it (+blind_<name>)."""
+    lines = [f"module {module} ({', '.join(name for _, name, _ in ports)});"]
+    for direction, name, width in ports:
+        lines.append(f"  {direction} [{width - 1}:0] {name};")
+    for name in blinded:
+        width = next(width for _, port, width in ports if port == name)
+        lines += [f"  wire [{width - 1}:0] netlist_{name};", f"  reg blind_{name};"]
+    lines.append("  initial begin")
+    lines += [f'    blind_{name} = $test$plusargs("blind_{name}");' for name in blinded]
+    lines += ['    $display("netlist in %m");', "  end"]
+    connections = ",\n".join(f"      .{name}({'netlist_' if name in blinded else ''}{name})"
+                             for _, name, _ in ports)
+    lines.append(f"  {module}__netlist u_netlist (\n{connections}\n  );")
+    for name in blinded:
+        width = next(width for _, port, width in ports if port == name)
+        lines.append(f"  assign {name} = blind_{name} ? {{{width}{{1'bx}}}} : netlist_{name};")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def package_layout(sources, type_name, fields, constants, work):
+    """Lowest bit and width of each field of a packed type, its width, and the values of
+    package constants, as slang elaborates them from the packages among the sources."""
+    packages = []
+    for path in sources:
+        match = re.search(r"^package\s+(\w+)", path.read_text(), re.M)
+        if match:
+            packages.append((path, match.group(1)))
+    imports = ", ".join(f"{name}::*" for _, name in packages)
+    outputs = [f"    output {type_name} field_{index}" for index in range(len(fields))]
+    outputs += [f"    output logic [31:0] value_{name}" for name in constants]
+    lines = ["module lgs_gl_layout", f"  import {imports};", "(", ",\n".join(outputs), ");",
+             "  always_comb begin"]
+    for index, field in enumerate(fields):
+        lines += [f"    field_{index} = '0;",
+                  f"    field_{index}.{field} = type(field_{index}.{field})'"
+                  f"({{$bits(field_{index}.{field}){{1'b1}}}});"]
+    lines.append("  end")
+    lines += [f"  assign value_{name} = 32'({name});" for name in constants]
+    lines.append("endmodule")
+    (work / "layout.sv").write_text("\n".join(lines) + "\n")
+    sources_text = " ".join(str(path) for path, _ in packages)
+    run = subprocess.run(["yosys", "-q", "-l", str(work / "layout.log"), "-p",
+                          f"read_slang --top lgs_gl_layout {sources_text} {work / 'layout.sv'}; "
+                          f"proc; opt; write_verilog -noattr {work / 'layout.v'}"],
+                         capture_output=True, text=True)
+    if run.returncode != 0:
+        raise ValueError(f"layout of {type_name} not elaborated, see layout.log")
+    values = {name: (int(width), int(value.replace("_", ""), 16 if base == "h" else 10))
+              for name, width, base, value in
+              re.findall(r"^\s*assign\s+(\w+)\s*=\s*(\d+)'([hd])([0-9a-fA-F_]+);",
+                         (work / "layout.v").read_text(), re.M)}
+    layout, total = {}, None
+    for index, field in enumerate(fields):
+        if f"field_{index}" not in values:
+            raise ValueError(f"no value of field {field} of {type_name}")
+        width, mask = values[f"field_{index}"]
+        total = width
+        low = (mask & -mask).bit_length() - 1
+        size = mask.bit_length() - low
+        if mask == 0 or mask != ((1 << size) - 1) << low:
+            raise ValueError(f"field {field} of {type_name} is not one range of bits")
+        layout[field] = (low, size)
+    found = {}
+    for name in constants:
+        if f"value_{name}" not in values:
+            raise ValueError(f"no value of {name}")
+        found[name] = values[f"value_{name}"][1]
+    return layout, total, found
+
+
+ENTRY_FIELDS = ["info.discard", "info.reason", "info.user", "info.last_beat",
+                "info.first_payload_beat", "info.last_bytes", "info.hdr_len", "info.shift",
+                "info.has_payload", "info.extra_half", "info.halves", "info.free_blocks",
+                "word_first", "word_count", "first_skip", "last_skip"]
+
+
+def lane_entry(rng, constants):
+    """Fields of one lane entry, worked out from a frame as the entry builder of the
+    deparser does (frame length, payload offset, new header length and buffer pointer)."""
+    beat_bytes, shift_width = constants["BeatBytes"], constants["ShiftW"]
+    draw = rng.random()
+    if draw < 0.4:
+        frame_len = rng.randint(1, 128)
+    elif draw < 0.9:
+        frame_len = rng.randint(129, 600)
+    else:
+        frame_len = rng.randint(601, 1518)
+    payload_off = rng.randint(0, min(frame_len, 128))
+    hdr_len = rng.randint(max(0, payload_off - 64), min(constants["ImageBytes"], payload_off + 64))
+    pay_len = max(frame_len - payload_off, 0)
+    last_half = (frame_len - 1) >> shift_width
+    distance = payload_off - hdr_len
+    first_half = hdr_len >> shift_width
+    half_start = first_half + (distance >> shift_width)
+    total = hdr_len + pay_len
+    beats = (total + beat_bytes - 1) >> shift_width
+    discard = rng.random() < 0.1 or total == 0
+    entry = {
+        "info.discard": int(discard),
+        "info.reason": rng.randrange(constants["NumTxDrop"]),
+        "info.user": rng.getrandbits(64),
+        "info.last_beat": beats - 1,
+        "info.first_payload_beat": first_half,
+        "info.last_bytes": total % beat_bytes or beat_bytes,
+        "info.hdr_len": hdr_len,
+        "info.shift": distance % beat_bytes,
+        "info.free_blocks": -(-frame_len // constants["BufWordBytes"]),
+    }
+    if pay_len and not discard:
+        word_start = half_start >> 1
+        entry.update({
+            "info.has_payload": 1,
+            "info.extra_half": int(last_half == half_start + beats - first_half),
+            "info.halves": last_half - half_start + 1,
+            "word_first": rng.getrandbits(16) + word_start,
+            "word_count": (last_half >> 1) - word_start + 1,
+            "first_skip": half_start & 1,
+            "last_skip": int(not last_half & 1),
+        })
+    return entry
+
+
+def lane_stimulus(parent, ports, work, cycles):
+    """Frames into the lane as its deparser sends them. Each entry is followed by its header
+    row, at most eight frames are in the lane until their credits return, the port buffer
+    refuses a read at most twice in a row and returns it two cycles after it is taken, and
+    the transmit side is ready three cycles in four. Header rows and payload words are
+    random."""
+    expected = {"entry_valid_i", "entry_i", "row_valid_i", "row_i", "pay_allow_i",
+                "pay_rvalid_i", "pay_rdata_i", "tx_tready_i"}
+    inputs = {name: width for direction, name, width in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")}
+    outputs = {name for direction, name, _ in ports if direction == "output"}
+    if set(inputs) != expected or not {"pay_req_o", "pay_addr_o", "credit_return_o"} <= outputs:
+        raise ValueError(f"inputs of {parent} differ from those the stimulus drives: "
+                         f"{', '.join(sorted(set(inputs) ^ expected))}")
+    sources = parent_sources(parent)
+    layout, width, constants = package_layout(
+        sources, "lgs_lane_entry_t", ENTRY_FIELDS,
+        ["BeatBytes", "ShiftW", "ImageBytes", "BufWordBytes", "NumTxDrop"], work)
+    if width != inputs["entry_i"]:
+        raise ValueError(f"entry_i has {inputs['entry_i']} bits and lgs_lane_entry_t {width}")
+    for name in ("row_i", "pay_rdata_i"):
+        if inputs[name] % 32:
+            raise ValueError(f"{name} is not a whole number of 32-bit words")
+    rng = random.Random(1)
+    frames = cycles // 2
+    words = []
+    for _ in range(frames):
+        value = 0
+        for field, number in lane_entry(rng, constants).items():
+            low, size = layout[field]
+            value |= (number % (1 << size)) << low
+        words.append(f"{value:0{-(-width // 4)}x}")
+    (work / "entries.hex").write_text("\n".join(words) + "\n")
+
+    row_delay = 4
+    banks = inputs["pay_allow_i"]
+    lines = [
+        f"  reg [{width - 1}:0] entries [0:{frames - 1}];",
+        "  integer issued = 0;",
+        "  integer returned = 0;",
+        "  integer gap = 0;",
+        "  integer bank;",
+        f"  integer refused [0:{banks - 1}];",
+        f"  reg [{row_delay - 1}:0] rows_due = 0;",
+        "  reg [1:0] taken = 0;",
+        f'  initial $readmemh("{work / "entries.hex"}", entries);',
+        "  initial begin",
+        f"    for (bank = 0; bank < {banks}; bank = bank + 1) refused[bank] = 0;",
+        "  end",
+        "  task drive;",
+        "    begin",
+        "      if (credit_return_o === 1'b1) returned = returned + 1;",
+        "",
+        "      // entries at most every other cycle, so that rows never come back to back",
+        "      entry_valid_i = 1'b0;",
+        f"      entry_i = {width}'d0;",
+        "      if (gap > 0) begin",
+        "        gap = gap - 1;",
+        f"      end else if (issued < {frames} && issued - returned < 8 && "
+        "($random(seed) & 3) != 0) begin",
+        "        entry_valid_i = 1'b1;",
+        "        entry_i = entries[issued];",
+        "        issued = issued + 1;",
+        "        gap = 1 + ($random(seed) & 3);",
+        "      end",
+        f"      row_valid_i = rows_due[{row_delay - 1}];",
+        f"      rows_due = {{rows_due[{row_delay - 2}:0], entry_valid_i}};",
+        f"      for (index = 0; index < {inputs['row_i'] // 32}; index = index + 1) "
+        "row_i[32*index+:32] = $random(seed);",
+        "",
+        "      // port buffer",
+        "      pay_rvalid_i = taken[1];",
+        f"      for (index = 0; index < {inputs['pay_rdata_i'] // 32}; index = index + 1) "
+        "pay_rdata_i[32*index+:32] = $random(seed);",
+        f"      for (bank = 0; bank < {banks}; bank = bank + 1) begin",
+        "        pay_allow_i[bank] = ($random(seed) & 1) || refused[bank] == 2;",
+        "        refused[bank] = pay_allow_i[bank] ? 0 : refused[bank] + 1;",
+        "      end",
+        "      taken = {taken[0], pay_req_o === 1'b1 && pay_allow_i[pay_addr_o[0]] === 1'b1};",
+        "",
+        "      tx_tready_i = ($random(seed) & 3) != 0;",
+        "    end",
+        "  endtask",
+    ]
+    return lines
+
+
+# Stimulus of each parent that the check runs around a leaf: a task drive, called on every
+# falling clock edge from the last cycle of reset on.
+STIMULUS = {"lgs_deparse_lane": lane_stimulus}
+
+
+def parent_testbench(parent, ports, rows, cycles, stimulus, reference=True):
+    """Inputs are unknown while reset is asserted and set by the parent's stimulus after it.
+    Each valid must be known from the first cycle of reset, and the outputs it qualifies are
+    sampled bit by bit while it is high. With reference, the parent's RTL runs beside it on
+    the same inputs, and the valids and, while they are high, the outputs they qualify must
+    equal the RTL's."""
+    lines = ["`timescale 1ns/1ps", "module tb;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
+    for direction, name, width in ports:
+        if name in ("clk_i", "rst_ni"):
+            continue
+        kind = "reg" if direction == "input" else "wire"
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
+        if reference and direction == "output":
+            lines.append(f"  wire [{width - 1}:0] reference_{name};")
+    widths = {name: width for _, name, width in ports}
+    valids = sorted({valid for _, valid, _, _, _ in rows})
+    carried = sorted({name for _, _, _, outputs, _ in rows for name in outputs})
+    for valid in valids:
+        lines.append(f"  integer high_{valid} = 0;")
+    for name in carried:
+        lines += [f"  reg [{widths[name] - 1}:0] seen_{name} = 0;",
+                  f"  reg [{widths[name] - 1}:0] ones_{name} = 0;",
+                  f"  reg [{widths[name] - 1}:0] zeros_{name} = 0;"]
+    connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
+    lines.append(f"  {parent} dut (\n{connections}\n  );")
+    if reference:
+        connections = ",\n".join(
+            f"      .{name}({'reference_' if direction == 'output' else ''}{name})"
+            for direction, name, _ in ports)
+        lines.append(f"  {parent}__reference reference (\n{connections}\n  );")
+    lines += ["  integer cycle;", "  integer index;", "  integer seed = 1;",
+              "  integer fails = 0;", "  integer differ = 0;", "  reg unknown;"]
+    lines.append("  always #0.5 clk_i = ~clk_i;")
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")]
+    lines += stimulus
+
+    def compare(name, indent):
+        if not reference:
+            return []
+        pad = " " * indent
+        return [
+            f"{pad}if ({name} !== reference_{name}) begin",
+            f'{pad}  if (differ < 20) $display("differ %s in cycle %0d: %h against %h", '
+            f'"{name}", cycle, {name}, reference_{name});',
+            f"{pad}  differ = differ + 1;",
+            f"{pad}end",
+        ]
+
+    lines.append("  initial begin")
+    lines += [f"    {name} = {width}'bx;" for name, width in inputs]
+    lines += [
+        f"    for (cycle = {1 - RESET_CYCLES}; cycle <= {cycles}; cycle = cycle + 1) begin",
+        "      @(negedge clk_i);",
+    ]
+    for valid in valids:
+        lines += [
+            f"      if (^{valid} === 1'bx) begin",
+            f'        if (fails < 20) $display("unknown %s in cycle %0d", "{valid}", cycle);',
+            "        fails = fails + 1;",
+            "      end",
+        ]
+        lines += compare(valid, 6)
+    lines.append("      if (cycle >= 1) begin")
+    for valid in valids:
+        names = sorted({name for _, row_valid, _, outputs, _ in rows if row_valid == valid
+                        for name in outputs})
+        lines += [f"        if ({valid} === 1'b1) begin",
+                  f"          high_{valid} = high_{valid} + 1;"]
+        for name in names:
+            lines += [
+                "          unknown = 1'b0;",
+                f"          for (index = 0; index < {widths[name]}; index = index + 1) begin",
+                f"            if ({name}[index] === 1'b1) ones_{name}[index] = 1'b1;",
+                f"            else if ({name}[index] === 1'b0) zeros_{name}[index] = 1'b1;",
+                "            else begin",
+                f"              seen_{name}[index] = 1'b1;",
+                "              unknown = 1'b1;",
+                "            end",
+                "          end",
+                "          if (unknown) begin",
+                f'            if (fails < 20) $display("unknown %s while %s in cycle %0d", '
+                f'"{name}", "{valid}", cycle);',
+                "            fails = fails + 1;",
+                "          end",
+            ]
+            lines += compare(name, 10)
+        lines.append("        end")
+    lines += [
+        "      end",
+        "      if (cycle == 0) rst_ni = 1'b1;",
+        "      if (cycle >= 0) drive;",
+        "    end",
+    ]
+    lines += [f'    $display("high {valid} %0d", high_{valid});' for valid in valids]
+    for name in carried:
+        lines += [f'    $display("seen {name} %b", seen_{name});',
+                  f'    $display("toggled {name} %b", ones_{name} & zeros_{name});']
+    lines += [
+        f'    $display("checked %0d outputs, %0d unknown samples, %0d differing samples", '
+        f"{len(valids) + len(carried)}, fails, differ);",
+        "    $finish;",
+        "  end",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def stimulus_legal(parent, bench, work):
+    """The testbench on the parent's RTL in Verilator with its assertions, so that a stimulus
+    the parent does not allow fails the check instead of passing or failing the netlist."""
+    legal = work / "legal"
+    legal.mkdir(exist_ok=True)
+    (legal / "tb.sv").write_text(re.sub(r"^`timescale.*$", "", bench, count=1, flags=re.M))
+    sources = [str(path) for path in parent_sources(parent)]
+    build = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+                            "-Wno-lint", "-Wno-style", f"-I{RTL / 'include'}", "--top-module",
+                            "tb", "--Mdir", str(legal / "obj_dir"), "-j", "2", *sources,
+                            str(legal / "tb.sv")], capture_output=True, text=True)
+    (legal / "build.log").write_text(build.stdout + build.stderr)
+    if build.returncode != 0:
+        raise ValueError("Verilator build of the parent's RTL failed, see legal/build.log")
+    run = subprocess.run([str(legal / "obj_dir" / "Vtb")], capture_output=True, text=True)
+    (legal / "run.log").write_text(run.stdout + run.stderr)
+    errors = [line for line in (run.stdout + run.stderr).splitlines() if "%Error" in line]
+    if errors:
+        raise ValueError(f"the stimulus breaks an assertion of {parent}: {errors[0]}")
+    if run.returncode != 0 or "checked " not in run.stdout:
+        raise ValueError("the parent's RTL run did not finish, see legal/run.log")
+
+
+def parent_run(work, plusargs, instances):
+    """High cycles of each valid, bits of each carried output seen unknown and bits seen at
+    both values while its valid was high, the numbers of unknown samples and of samples that
+    differ from the RTL, and the first messages, of one run of the parent's testbench."""
+    run = subprocess.run(["vvp", "-n", str(work / "tb.vvp"), *plusargs], capture_output=True,
+                         text=True)
+    log = work / ("run" + "".join(f"_{arg.lstrip('+')}" for arg in plusargs) + ".log")
+    log.write_text(run.stdout + run.stderr)
+    summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples, (\d+) differing "
+                        r"samples", run.stdout)
+    if run.returncode != 0 or not summary:
+        raise ValueError(f"simulation did not finish, see {log.name}")
+    taken = run.stdout.count("netlist in ")
+    if taken != instances:
+        raise ValueError(f"{taken} of the {instances} instances took the netlist")
+    high = {name: int(count) for name, count in re.findall(r"^high (\w+) (\d+)$", run.stdout,
+                                                           re.M)}
+    seen = {name: bits.count("1") for name, bits in re.findall(r"^seen (\w+) ([01]+)$",
+                                                               run.stdout, re.M)}
+    toggled = {name: bits.count("1") for name, bits in
+               re.findall(r"^toggled (\w+) ([01]+)$", run.stdout, re.M)}
+    first = [line for line in run.stdout.splitlines() if line.startswith(("unknown", "differ"))]
+    return high, seen, toggled, int(summary.group(2)), int(summary.group(3)), first
+
+
+def parent_check(module, netlist, ports, rows, cycles):
+    """The parent's RTL around the netlist, beside the parent's RTL alone. A row is checked
+    only if its valid was high in the run, its data, driven unknown in a second run, reached
+    the parent's outputs, and every bit they carry was seen at both values."""
+    parent = rows[0][2]
+    work = BUILD / module / parent
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        parent_netlist, instances = elaborate_parent(parent, module, work)
+        parent_module, parent_ports = read_ports(parent_netlist)
+        reference, _ = elaborate_parent(parent, module, work, reference=True)
+        _, reference_ports = read_ports(reference)
+    except ValueError as error:
+        return False, f"parent not elaborated: {error}"
+    outputs = {name for direction, name, _ in parent_ports if direction == "output"}
+    missing = {name for _, valid, _, carried, _ in rows for name in (valid, *carried)} - outputs
+    if parent_module != parent or missing:
+        return False, f"the elaborated {parent} lacks {', '.join(sorted(missing))}"
+    if reference_ports != parent_ports:
+        return False, f"the reference {parent} has other ports than the elaborated one"
+    blinded = [data for data, _, _, _, _ in rows]
+    (work / f"{module}.v").write_text(leaf_shell(module, ports, blinded))
+    (work / f"{module}__netlist.v").write_text(
+        re.sub(rf"^(\s*module\s+)\\?{module}\b", rf"\g<1>{module}__netlist",
+               netlist.read_text(), count=1, flags=re.M))
+    try:
+        stimulus = STIMULUS[parent](parent, parent_ports, work, cycles)
+    except KeyError:
+        return False, f"no stimulus for {parent}"
+    except ValueError as error:
+        return False, f"stimulus of {parent}: {error}"
+    (work / "tb.v").write_text(parent_testbench(parent, parent_ports, rows, cycles, stimulus))
+    try:
+        stimulus_legal(parent, parent_testbench(parent, parent_ports, rows, cycles, stimulus,
+                                                reference=False), work)
+    except ValueError as error:
+        return False, f"stimulus of {parent}: {error}"
+    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
+                   str(parent_netlist), str(reference), str(work / f"{module}.v"),
+                   str(work / f"{module}__netlist.v"), str(MACROS), *map(str, cell_models())]
+    built = subprocess.run(compile_cmd, capture_output=True, text=True)
+    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
+    if built.returncode != 0:
+        return False, "compile failed: " + " | ".join(errors[:5])
+    # Icarus pads or cuts a port of the wrong width with a warning only.
+    widths = [line for line in errors if re.search(r"expects \d+ bit", line)]
+    if widths:
+        return False, "ports of the netlist differ in width from the parent's: " + widths[0]
+    try:
+        high, seen, toggled, samples, differ, first = parent_run(work, [], instances)
+    except ValueError as error:
+        return False, str(error)
+    text = (f"in {parent} (netlist in {instances} instance{'s' * (instances != 1)}): "
+            f"{samples} unknown samples and {differ} samples differing from the RTL in "
+            f"{cycles} cycles")
+    passed = samples == 0 and differ == 0
+    for data, valid, _, carried, _ in rows:
+        try:
+            blind_high, blind_seen, _, _, _, _ = parent_run(work, [f"+blind_{data}"], instances)
+        except ValueError as error:
+            return False, text + f"; run with {data} unknown: {error}"
+        reached = sum(blind_seen[name] for name in carried)
+        width = sum(width for _, name, width in parent_ports if name in carried)
+        data_width = next(width for _, name, width in ports if name == data)
+        text += f"; {valid} high in {high[valid]} cycles"
+        if high[valid] == 0:
+            text += f", so {data} was not checked"
+            passed = False
+        elif reached < data_width:
+            text += (f", and {data} driven unknown reached {reached} of {width} bits of "
+                     f"{', '.join(carried)} while it was high, fewer than its {data_width}, so "
+                     f"part of {data} was not checked")
+            passed = False
+        else:
+            text += (f", {data} reached {reached} of {width} bits of {', '.join(carried)} "
+                     f"while it was high, {sum(seen[name] for name in carried)} of them seen "
+                     f"unknown")
+            both = sum(toggled[name] for name in carried)
+            if both < data_width:
+                text += (f", but only {both} bits were seen at both values, so a stuck bit of "
+                         f"{data} could pass")
+                passed = False
+            else:
+                text += f" and {both} seen at both values"
+        if blind_high[valid] != high[valid]:
+            text += f" ({valid} high in {blind_high[valid]} cycles with {data} unknown)"
+    if first:
+        text += "; first: " + ", ".join(first[:3])
+    return passed, text
+
+
+def leaf_check(module, netlist, ports, checked, cycles):
+    """Unknown samples of the leaf's own testbench, and the first of them."""
+    work = BUILD / module
+    work.mkdir(parents=True, exist_ok=True)
+    (work / "tb.v").write_text(testbench(module, ports, checked, cycles))
+    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
+                   str(netlist), str(MACROS), *map(str, cell_models())]
+    built = subprocess.run(compile_cmd, capture_output=True, text=True)
+    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
+    if built.returncode != 0:
+        raise ValueError("compile failed: " + " | ".join(errors[:5]))
+    run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
+    (work / "run.log").write_text(run.stdout + run.stderr)
+    summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples", run.stdout)
+    if run.returncode != 0 or not summary or int(summary.group(1)) != len(checked):
+        raise ValueError("simulation did not finish, see run.log")
+    unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
+    return int(summary.group(2)), unknown
+
+
 def check(netlist, library, cycles):
     try:
         module, ports = read_ports(netlist)
@@ -396,39 +955,40 @@ def check(netlist, library, cycles):
         return module, False, f"stale row of QUALIFIED: {error}"
     control, defined, gated, flushed, left, parent_bits = checks(ports, unreset, qualified)
     checked = control + defined + gated + flushed
-    if not checked:
+    parents = sorted({parent for _, _, parent, _, _ in qualified if parent})
+    if not checked and not parents:
         return module, False, (f"no output checked, {left} output bits hold unreset state or "
                                f"RAM data and no valid of the leaf qualifies them")
-    work = BUILD / module
-    work.mkdir(parents=True, exist_ok=True)
-    (work / "tb.v").write_text(testbench(module, ports, checked, cycles))
-    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
-                   str(netlist), str(MACROS), *map(str, cell_models())]
-    built = subprocess.run(compile_cmd, capture_output=True, text=True)
-    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
-    if built.returncode != 0:
-        return module, False, "compile failed: " + " | ".join(errors[:5])
-    run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
-    (work / "run.log").write_text(run.stdout + run.stderr)
-    summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples", run.stdout)
-    if run.returncode != 0 or not summary or int(summary.group(1)) != len(checked):
-        return module, False, "simulation did not finish, see run.log"
-    unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown")]
-    text = (f"{len(control)} control outputs, {len(defined)} other outputs with bits set by "
-            f"reset alone")
-    if gated:
-        text += f", {len(gated)} data outputs checked while their valid is high"
-    if flushed:
-        text += f", {len(flushed)} outputs after a flush with known inputs"
-    text += (f", {summary.group(2)} unknown samples in {cycles} cycles after reset; "
-             f"{left} output bits hold unreset state or RAM data in their fan-in")
-    for data, valid, parent, reason in qualified:
+    passed, parts, unknown = True, [], []
+    if checked:
+        try:
+            samples, unknown = leaf_check(module, netlist, ports, checked, cycles)
+        except ValueError as error:
+            return module, False, str(error)
+        passed = samples == 0
+        text = (f"{len(control)} control outputs, {len(defined)} other outputs with bits set "
+                f"by reset alone")
+        if gated:
+            text += f", {len(gated)} data outputs checked while their valid is high"
+        if flushed:
+            text += f", {len(flushed)} outputs after a flush with known inputs"
+        text += f", {samples} unknown samples in {cycles} cycles after reset"
+        parts.append(text)
+    else:
+        parts.append("no output checked in the leaf alone")
+    parts[-1] += (f"; {left} output bits hold unreset state or RAM data in their fan-in")
+    for data, valid, parent, _, _ in qualified:
         if parent:
-            text += (f"; {parent_bits[data]} of them are {data}, data qualified by {valid} of "
-                     f"the parent {parent} and not checked, because {reason}")
+            parts[-1] += (f", {parent_bits[data]} of them in {data}, qualified by {valid} of "
+                          f"{parent}")
     if unknown:
-        text += "; first: " + ", ".join(unknown[:3])
-    return module, int(summary.group(2)) == 0, text
+        parts[-1] += "; first: " + ", ".join(unknown[:3])
+    for parent in parents:
+        rows = [row for row in qualified if row[2] == parent]
+        parent_passed, text = parent_check(module, netlist, ports, rows, cycles)
+        passed = passed and parent_passed
+        parts.append(text)
+    return module, passed, "; ".join(parts)
 
 
 def main():

@@ -62,7 +62,7 @@ def netlist_ports(netlist):
     """(name, width) of the netlist's ports in header order; exits on a port that the header
     and the declarations do not agree on."""
     text = re.sub(r"\(\*.*?\*\)|//[^\n]*|/\*.*?\*/", " ", netlist.read_text(), flags=re.S)
-    header = re.search(r"^\s*module\s+\S+\s*\((.*?)\)\s*;", text, re.M | re.S)
+    header = re.search(r"^\s*module\s+(?:\\\S+\s|\w+)\s*\((.*?)\)\s*;", text, re.M | re.S)
     if not header:
         sys.exit(f"{netlist}: no port list in the module header")
     names = [name.strip() for name in header.group(1).split(",") if name.strip()]
@@ -130,7 +130,7 @@ def wrap(module, netlist, source, work):
     shell = work / f"{module}.sv"
     shell.write_text("\n".join(lines) + "\n")
     renamed_netlist = work / f"{module}__netlist.v"
-    renamed_netlist.write_text(re.sub(rf"^module\s+{module}\b", f"module {module}__netlist",
+    renamed_netlist.write_text(re.sub(rf"^module\s+\\?{module}\b", f"module {module}__netlist",
                                       netlist.read_text(), flags=re.M))
     files = [shell, renamed_netlist]
     if params:
@@ -159,9 +159,12 @@ def main():
             print(f"{netlist}: missing")
             absent.append(netlist)
             continue
-        modules = re.findall(r"^\s*module\s+(\S+)", netlist.read_text(), re.M)
+        modules = re.findall(r"^\s*module\s+(\\\S+|\w+)", netlist.read_text(), re.M)
         if len(modules) != 1:
             sys.exit(f"{netlist}: expected one module, found {len(modules)}")
+        # an escaped name of plain characters is the same identifier (\name and name)
+        if re.fullmatch(r"\\\w+", modules[0]):
+            modules[0] = modules[0][1:]
         if modules[0] in replaced:
             sys.exit(f"{netlist}: a second netlist of {modules[0]}")
         replaced[modules[0]] = netlist.resolve()
