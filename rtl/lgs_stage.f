@@ -35,5 +35,6 @@ rtl/stage/lgs_action_merge.sv
 rtl/stage/lgs_action_alu.sv
 rtl/stage/lgs_action.sv
 rtl/stage/lgs_stage_ecc.sv
+rtl/stage/lgs_stage_out_slice.sv
 rtl/stage/lgs_stage_out.sv
 rtl/stage/lgs_stage.sv

@@ -25,7 +25,8 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_parse_fetch lgs_parse_order lgs_parse_reorder lgs_parse_arbiter lgs_parse_region \
   lgs_parse_csum lgs_parse \
   lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
-  lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out lgs_stage lgs_top
+  lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out_slice lgs_stage_out lgs_stage \
+  lgs_top
 
 # every leaf, laid out by make pnr
 LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
@@ -37,7 +38,7 @@ LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
   lgs_parse_dispatch lgs_parse_fetch lgs_parse_order lgs_parse_reorder lgs_parse_arbiter \
   lgs_parse_region lgs_parse_csum \
   lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
-  lgs_salu lgs_cntmtr lgs_stage_out
+  lgs_salu lgs_cntmtr lgs_stage_out_slice
 LAYOUT_WORK ?= $(abspath ../build/pnr)
 
 .PHONY: all synth netlist timing sessions model_WC model_BC report pnr layout clean

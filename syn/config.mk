@@ -54,6 +54,7 @@ CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_
   lgs_parse_window lgs_parse_run lgs_parse_extract lgs_parse_place lgs_parse_finish
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
+CHILDREN_lgs_stage_out = lgs_stage_out_slice
 CHILDREN_lgs_action = lgs_action_group lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
   lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum \
@@ -93,10 +94,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # Pins go on M4 and M5, and on the leaves with the most pins also on M6 and
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
-# positions.
+# positions. The stage output slice has 2,021 pins against 3,296 positions on
+# M4 to M7 at 40%.
 FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
   lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
-  lgs_deparse_beat lgs_stage_out
+  lgs_deparse_beat lgs_stage_out_slice
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -110,7 +112,6 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 # leaf 4,660 against 2,932.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
-UTILIZATION_lgs_stage_out = 22
 UTILIZATION_lgs_parse_ctx = 16
 UTILIZATION_lgs_deparse_pack_low = 30
 UTILIZATION_lgs_deparse_pack_high = 30

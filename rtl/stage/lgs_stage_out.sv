@@ -21,53 +21,60 @@ module lgs_stage_out
     output lgs_slot_t                                  slot_o
 );
 
-  function automatic lgs_phv_t write_container(lgs_phv_t phv, lgs_cnt_id_t id, logic [31:0] value);
-    unique case (id.cls)
-      CntB:    phv.b[id.idx] = value[7:0];
-      CntH:    phv.h[id.idx] = value[15:0];
-      CntW:    phv.w[id.idx] = value;
-      default: ;
-    endcase
-    return phv;
-  endfunction
-
-  // stateful results after the operations, meter colour last, then the
-  // result of a control slot of this stage
-  lgs_slot_t slot_d;
+  // header valid bits and the control status
+  lgs_meta_t meta_d;
 
   always_comb begin
-    slot_d.meta = meta_i;
-    slot_d.phv  = phv_i;
+    meta_d = meta_i;
     if (meta_i.kind == SlotPkt) begin
-      slot_d.meta.hdr_valid = (meta_i.hdr_valid & ~hdr_clear_i) | hdr_set_i;
-    end
-    for (int unsigned a = 0; a < NumSalu; a++) begin
-      if (dest_i.salu_en[a] && salu_valid_i[a]) begin
-        slot_d.phv = write_container(slot_d.phv, dest_i.salu_dst[a], salu_value_i[a]);
-      end
-    end
-    if (dest_i.color_en && color_valid_i) begin
-      slot_d.phv = write_container(slot_d.phv, dest_i.color_dst, 32'(color_i));
+      meta_d.hdr_valid = (meta_i.hdr_valid & ~hdr_clear_i) | hdr_set_i;
     end
     if (own_i) begin
-      slot_d.meta.ctrl.status = ctrl_status_i;
-      slot_d.phv.w[CtrlResultW0+:CtrlResultW/32] = ctrl_result_i;
+      meta_d.ctrl.status = ctrl_status_i;
     end
   end
 
   lgs_meta_t meta_q;
-  lgs_phv_t  phv_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       meta_q <= '0;
     end else begin
-      meta_q <= slot_d.meta;
+      meta_q <= meta_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    phv_q <= slot_d.phv;
+  // phv registers, one slice per range of container indices
+  lgs_phv_slice_t [OutSlices-1:0] slice_phv;
+  lgs_phv_slice_t [OutSlices-1:0] slice_q;
+  lgs_phv_t                       phv_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < OutSlices; s++) begin
+      slice_phv[s].w = phv_i.w[s*OutSliceCnts+:OutSliceCnts];
+      slice_phv[s].h = phv_i.h[s*OutSliceCnts+:OutSliceCnts];
+      slice_phv[s].b = phv_i.b[s*OutSliceCnts+:OutSliceCnts];
+      phv_q.w[s*OutSliceCnts+:OutSliceCnts] = slice_q[s].w;
+      phv_q.h[s*OutSliceCnts+:OutSliceCnts] = slice_q[s].h;
+      phv_q.b[s*OutSliceCnts+:OutSliceCnts] = slice_q[s].b;
+    end
+  end
+
+  for (genvar s = 0; s < OutSlices; s++) begin : g_slice
+    lgs_stage_out_slice u_slice (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .slice_i      (OutSliceW'(s)),
+        .phv_i        (slice_phv[s]),
+        .dest_i       (dest_i),
+        .salu_valid_i (salu_valid_i),
+        .salu_value_i (salu_value_i),
+        .color_valid_i(color_valid_i),
+        .color_i      (color_i),
+        .own_i        (own_i),
+        .ctrl_result_i(ctrl_result_i),
+        .phv_o        (slice_q[s])
+    );
   end
 
   assign slot_o = {meta_q, phv_q};

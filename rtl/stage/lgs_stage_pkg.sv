@@ -184,6 +184,17 @@ package lgs_stage_pkg;
     lgs_cnt_id_t               color_dst;
   } lgs_stateful_dest_t;
 
+  // output register slices, each holding the same range of every container class
+  localparam int unsigned OutSlices = 4;
+  localparam int unsigned OutSliceW = $clog2(OutSlices);
+  localparam int unsigned OutSliceCnts = NumW / OutSlices;
+
+  typedef struct packed {
+    logic [OutSliceCnts-1:0][31:0] w;
+    logic [OutSliceCnts-1:0][15:0] h;
+    logic [OutSliceCnts-1:0][7:0]  b;
+  } lgs_phv_slice_t;
+
   // ecc event sources of one stage, each at most one event per cycle; the
   // highest source with a double-bit error gives the location of the cycle
   localparam int unsigned EccExactPorts = 8;
