@@ -55,6 +55,7 @@ CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_
 CHILDREN_lgs_parse_ctx = lgs_parse_ctx_ctrl lgs_parse_ctx_window lgs_parse_ctx_phv
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
+CHILDREN_lgs_stage_out = lgs_stage_out_slice
 CHILDREN_lgs_action = lgs_action_group lgs_action_mem
 CHILDREN_lgs_deparse = lgs_deparse_cfg lgs_deparse_emit lgs_deparse_build lgs_deparse_ipv4 \
   lgs_deparse_ipsum lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum \
@@ -95,11 +96,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # M7, which holds 1.75 times as many pins on the same perimeter. The router's
 # memory grows with the die area, so a large die is a poor way to gain pin
 # positions. The parse context window slice has 1,284 pins against 2,824
-# positions on M4 to M7 at 40%, about 1,610 of them on M4 and M5, and the PHV
-# slice 547 pins against about 1,630 and 930.
+# positions on M4 to M7 at 40%, about 1,610 of them on M4 and M5, the PHV
+# slice 547 pins against about 1,630 and 930, and the stage output slice
+# 2,021 pins against 3,296 positions on M4 to M7.
 FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx_window lgs_parse_ctx_phv \
   lgs_deparse_build lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low \
-  lgs_deparse_pack_high lgs_deparse_beat lgs_stage_out lgs_parse_fetch
+  lgs_deparse_pack_high lgs_deparse_beat lgs_stage_out_slice lgs_parse_fetch
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -112,7 +114,6 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 # leaf 4,660 against 2,932, the window fetch 4,246 against 4,004.
 UTILIZATION_lgs_deparse_ipv4 = 25
 UTILIZATION_lgs_deparse_build = 16
-UTILIZATION_lgs_stage_out = 22
 UTILIZATION_lgs_deparse_pack_low = 30
 UTILIZATION_lgs_deparse_pack_high = 30
 UTILIZATION_lgs_xbar_slice = 25
