@@ -14,10 +14,15 @@ rtl/parse/lgs_parse_ctx.sv
 rtl/parse/lgs_parse_window.sv
 rtl/parse/lgs_parse_run.sv
 rtl/parse/lgs_parse_extract.sv
+rtl/parse/lgs_parse_finish_offer.sv
+rtl/parse/lgs_parse_finish_slice.sv
 rtl/parse/lgs_parse_finish.sv
 rtl/parse/lgs_parse_engine.sv
 rtl/parse/lgs_parse_order.sv
+rtl/parse/lgs_parse_reorder_slice.sv
 rtl/parse/lgs_parse_reorder.sv
+rtl/parse/lgs_parse_arbiter_meta.sv
+rtl/parse/lgs_parse_arbiter_slice.sv
 rtl/parse/lgs_parse_arbiter.sv
 rtl/parse/lgs_parse_region.sv
 rtl/parse/lgs_parse_csum.sv

@@ -20,6 +20,8 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum lgs_deparse_gap \
   lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_beat lgs_deparse_lane lgs_deparse \
   lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_window lgs_parse_run \
+  lgs_parse_finish_offer lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
+  lgs_parse_arbiter_slice \
   lgs_parse_extract lgs_parse_place lgs_parse_finish \
   lgs_parse_engine lgs_parse_store lgs_parse_policy lgs_parse_tcam lgs_parse_dispatch \
   lgs_parse_fetch lgs_parse_order lgs_parse_reorder lgs_parse_arbiter lgs_parse_region \
@@ -33,8 +35,10 @@ LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
   lgs_deparse_l4 lgs_deparse_region lgs_deparse_csum lgs_deparse_gap \
   lgs_deparse_pack_low lgs_deparse_pack_high lgs_deparse_beat \
   lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step lgs_parse_window lgs_parse_run \
-  lgs_parse_extract lgs_parse_place lgs_parse_finish lgs_parse_store lgs_parse_policy \
-  lgs_parse_dispatch lgs_parse_fetch lgs_parse_order lgs_parse_reorder lgs_parse_arbiter \
+  lgs_parse_extract lgs_parse_place lgs_parse_store lgs_parse_policy \
+  lgs_parse_dispatch lgs_parse_fetch lgs_parse_order \
+  lgs_parse_finish_offer lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
+  lgs_parse_arbiter_slice \
   lgs_parse_region lgs_parse_csum \
   lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
   lgs_salu lgs_cntmtr lgs_stage_out

@@ -52,6 +52,9 @@ CHILDREN_lgs_parse_tcam = lgs_parse_store lgs_parse_policy
 CHILDREN_lgs_parse_csum = lgs_parse_region
 CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step \
   lgs_parse_window lgs_parse_run lgs_parse_extract lgs_parse_place lgs_parse_finish
+CHILDREN_lgs_parse_finish = lgs_parse_finish_offer lgs_parse_finish_slice
+CHILDREN_lgs_parse_reorder = lgs_parse_reorder_slice
+CHILDREN_lgs_parse_arbiter = lgs_parse_arbiter_meta lgs_parse_arbiter_slice
 CHILDREN_lgs_xbar_hash = lgs_xbar_slice lgs_xbar_crc
 CHILDREN_lgs_stage = lgs_xbar_hash lgs_exact lgs_tcam lgs_action lgs_salu lgs_cntmtr lgs_stage_out
 CHILDREN_lgs_action = lgs_action_group lgs_action_mem
@@ -97,6 +100,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx lgs_deparse_build \
   lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low lgs_deparse_pack_high \
   lgs_deparse_beat lgs_stage_out
+FOUR_PIN_LAYER_LEAVES += lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
+  lgs_parse_arbiter_slice
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 

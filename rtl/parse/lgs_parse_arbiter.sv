@@ -15,104 +15,107 @@ module lgs_parse_arbiter
     output lgs_perr_evt_t                    perr_evt_o
 );
 
-  lgs_slot_t                        slot_d;
-  lgs_slot_t                        slot_q;
-  lgs_perr_evt_t                    perr_evt_d;
-  lgs_perr_evt_t                    perr_evt_q;
-  lgs_parse_result_t                sel;
+  localparam int unsigned PaddedW = ArbiterSlices * ArbiterSliceW;
 
-  // released entry, selected by an and-or over the decoded port, which takes far fewer
-  // cells than an indexed read of the wide entry
-  logic              [NumPorts-1:0] port_sel;
+  // control slot fields
+  lgs_ctrl_slot_t ctrl_slot;
+  lgs_phv_t       ctrl_phv;
 
   always_comb begin
-    sel = '0;
+    ctrl_slot.stage  = ctrl_i.stage;
+    ctrl_slot.op     = ctrl_i.op;
+    ctrl_slot.array  = ctrl_i.array;
+    ctrl_slot.clear  = ctrl_i.clear;
+    ctrl_slot.index  = ctrl_i.index;
+    ctrl_slot.status = StOk;
+    ctrl_phv         = '0;
+    for (int i = 0; i < CtrlOperandW / 32; i++) begin
+      ctrl_phv.w[CtrlOperandW0+i] = ctrl_i.operand[32*i+:32];
+    end
+  end
+
+  // entry fields above the phv
+  lgs_parse_info_t [NumPorts-1:0] info;
+
+  always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      port_sel[p] = out_valid_i && !ctrl_valid_i && (out_port_i == PortW'(p));
-      sel |= rdata_i[p] & {$bits(lgs_parse_result_t) {port_sel[p]}};
+      info[p].kind        = rdata_i[p].kind;
+      info[p].epoch       = rdata_i[p].epoch;
+      info[p].port        = rdata_i[p].port;
+      info[p].policy      = rdata_i[p].policy;
+      info[p].hdr_valid   = rdata_i[p].hdr_valid;
+      info[p].perr        = rdata_i[p].perr;
+      info[p].payload_off = rdata_i[p].payload_off;
+      info[p].frame_len   = rdata_i[p].frame_len;
+      info[p].buf_ptr     = rdata_i[p].buf_ptr;
+      info[p].ts_ingress  = rdata_i[p].ts_ingress;
+      info[p].csum        = rdata_i[p].csum;
     end
   end
 
-  // output slot
-  always_comb begin
-    slot_d     = '0;
-    perr_evt_d = '0;
-    if (ctrl_valid_i) begin
-      slot_d.meta.kind        = ctrl_i.scrub ? SlotScrub : SlotCtrl;
-      slot_d.meta.ctrl.stage  = ctrl_i.stage;
-      slot_d.meta.ctrl.op     = ctrl_i.op;
-      slot_d.meta.ctrl.array  = ctrl_i.array;
-      slot_d.meta.ctrl.clear  = ctrl_i.clear;
-      slot_d.meta.ctrl.index  = ctrl_i.index;
-      slot_d.meta.ctrl.status = StOk;
-      for (int i = 0; i < CtrlOperandW / 32; i++) begin
-        slot_d.phv.w[CtrlOperandW0+i] = ctrl_i.operand[32*i+:32];
-      end
-    end else if (out_valid_i) begin
-      slot_d.meta.kind        = sel.kind;
-      slot_d.meta.epoch       = sel.epoch;
-      slot_d.meta.port        = sel.port;
-      slot_d.meta.hdr_valid   = sel.hdr_valid;
-      slot_d.meta.perr        = sel.perr;
-      slot_d.meta.payload_off = sel.payload_off;
-      slot_d.meta.frame_len   = sel.frame_len;
-      slot_d.meta.buf_ptr     = sel.buf_ptr;
-      slot_d.meta.ts_ingress  = sel.ts_ingress;
-      slot_d.meta.csum        = sel.csum;
-      slot_d.phv              = sel.phv;
-      perr_evt_d.valid        = sel.perr != PerrNone;
-      perr_evt_d.perr         = sel.perr;
-      perr_evt_d.policy       = sel.policy;
-    end
+  // metadata and parse error event
+  lgs_meta_t meta;
+
+  lgs_parse_arbiter_meta u_meta (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .out_valid_i (out_valid_i),
+      .out_port_i  (out_port_i),
+      .ctrl_valid_i(ctrl_valid_i),
+      .ctrl_scrub_i(ctrl_i.scrub),
+      .ctrl_i      (ctrl_slot),
+      .info_i      (info),
+      .meta_o      (meta),
+      .perr_evt_o  (perr_evt_o)
+  );
+
+  // phv, one slice per leaf
+  logic [NumPorts-1:0][PaddedW-1:0] phv_in;
+  logic [ PaddedW-1:0]              ctrl_in;
+  logic [ PaddedW-1:0]              phv_out;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign phv_in[p] = PaddedW'(rdata_i[p].phv);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      slot_q     <= '0;
-      perr_evt_q <= '0;
-    end else begin
-      slot_q     <= slot_d;
-      perr_evt_q <= perr_evt_d;
+  assign ctrl_in = PaddedW'(ctrl_phv);
+
+  for (genvar s = 0; s < ArbiterSlices; s++) begin : g_slice
+    logic [NumPorts-1:0][ArbiterSliceW-1:0] slice_in;
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      assign slice_in[p] = phv_in[p][s*ArbiterSliceW+:ArbiterSliceW];
     end
+
+    lgs_parse_arbiter_slice u_slice (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .out_valid_i (out_valid_i),
+        .out_port_i  (out_port_i),
+        .ctrl_valid_i(ctrl_valid_i),
+        .rdata_i     (slice_in),
+        .ctrl_i      (ctrl_in[s*ArbiterSliceW+:ArbiterSliceW]),
+        .phv_o       (phv_out[s*ArbiterSliceW+:ArbiterSliceW])
+    );
   end
 
-  assign slot_o     = slot_q;
-  assign perr_evt_o = perr_evt_q;
-
-  // per-port order, checked on the ingress stamps, which dispatch takes from the time of the
-  // pop and which therefore rise in admission order. they are compared modulo the counter width
-  logic [NumPorts-1:0]            seen_q;
-  logic [NumPorts-1:0][TimeW-1:0] last_ts_q;
-  logic                           out_pkt_q;
-  logic [   PortW-1:0]            out_port_q;
-  logic [   TimeW-1:0]            ts_ahead;
-
-  assign ts_ahead = sel.ts_ingress - last_ts_q[out_port_i];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seen_q     <= '0;
-      last_ts_q  <= '0;
-      out_pkt_q  <= 1'b0;
-      out_port_q <= '0;
-    end else begin
-      out_pkt_q  <= out_valid_i;
-      out_port_q <= out_port_i;
-      if (out_valid_i) begin
-        seen_q[out_port_i]    <= 1'b1;
-        last_ts_q[out_port_i] <= sel.ts_ingress;
-      end
-    end
+  if (PaddedW > PhvW) begin : g_pad
+    logic unused_pad;
+    assign unused_pad = ^phv_out[PaddedW-1:PhvW];
   end
 
-  `LGS_ASSERT(TimeInOrder_A,
-              out_valid_i && seen_q[out_port_i] |-> (ts_ahead != '0) && !ts_ahead[TimeW-1], clk_i,
-              !rst_ni)
-  `LGS_ASSERT(SelPort_A, out_valid_i |-> sel.port == out_port_i, clk_i, !rst_ni)
-  `LGS_ASSERT(SelFrame_A, out_valid_i |-> sel.kind inside {SlotPkt, SlotDrop, SlotPunt}, clk_i,
-              !rst_ni)
-  `LGS_ASSERT_NEVER(PortTwice_A, out_valid_i && out_pkt_q && (out_port_i == out_port_q), clk_i,
-                    !rst_ni)
-  `LGS_ASSERT_NEVER(TwoSlots_A, out_valid_i && ctrl_valid_i, clk_i, !rst_ni)
+  assign slot_o.meta = meta;
+  assign slot_o.phv  = lgs_phv_t'(phv_out[PhvW-1:0]);
+
+  // slot phv against the selected source
+  logic     [CtrlOperandW-1:0] slot_operand;
+  lgs_phv_t                    released_phv;
+
+  assign slot_operand = slot_o.phv.w[CtrlOperandW0+:CtrlOperandW/32];
+  assign released_phv = rdata_i[out_port_i].phv;
+
+  `LGS_ASSERT(CtrlOperand_A, ctrl_valid_i |=> slot_operand == $past(ctrl_i.operand), clk_i, !rst_ni)
+  `LGS_ASSERT(PhvRelease_A, out_valid_i && !ctrl_valid_i |=> slot_o.phv == $past(released_phv),
+              clk_i, !rst_ni)
 
 endmodule

@@ -16,82 +16,56 @@ module lgs_parse_finish
     output logic              [CtxPerEngine-1:0]            free_o
 );
 
-  lgs_parse_offer_t                     offer_q;
-  logic              [CtxPerEngine-1:0] capture_q;
-  logic              [CtxPerEngine-1:0] claimed_q;
-  logic              [CtxPerEngine-1:0] free_q;
-  lgs_parse_result_t                    result_q;
+  localparam int unsigned PaddedW = FinishSlices * FinishSliceW;
 
-  // next finished context
-  logic                                 open;
-  logic              [CtxPerEngine-1:0] pending;
-  logic              [CtxPerEngine-1:0] pick;
-  logic              [      LocalW-1:0] pick_idx;
-  logic                                 load;
+  logic [CtxPerEngine-1:0] capture;
 
-  assign open    = !offer_q.valid || taken_i;
-  assign pending = open ? (done_i & ~claimed_q) : '0;
-  assign load    = pending != '0;
-
-  lgs_rr_arb #(
-      .N(CtxPerEngine)
-  ) u_ctx_arb (
+  // offer, claims and frees
+  lgs_parse_finish_offer u_offer (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (pending),
-      .advance_i(load),
-      .gnt_o    (pick),
-      .gnt_idx_o(pick_idx)
+      .done_i   (done_i),
+      .port_i   (port_i),
+      .seq_i    (seq_i),
+      .taken_i  (taken_i),
+      .offer_o  (offer_o),
+      .capture_o(capture),
+      .free_o   (free_o)
   );
 
-  // a context stays claimed through its free pulse, because its done flag is cleared only
-  // at the end of that pulse
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_q   <= '0;
-      capture_q <= '0;
-      claimed_q <= '0;
-      free_q    <= '0;
-    end else begin
-      if (open) begin
-        offer_q.valid <= load;
-      end
-      if (load) begin
-        offer_q.port <= port_i[pick_idx];
-        offer_q.seq  <= seq_i[pick_idx];
-      end
-      capture_q <= pick;
-      claimed_q <= (claimed_q | pick) & ~free_q;
-      free_q    <= capture_q;
-    end
+  // result register, one slice of the flattened result per leaf
+  logic [CtxPerEngine-1:0][PaddedW-1:0] result_in;
+  logic [     PaddedW-1:0]              result_out;
+
+  for (genvar l = 0; l < CtxPerEngine; l++) begin : g_ctx
+    assign result_in[l] = PaddedW'(result_i[l]);
   end
 
-  // the select is one-hot, which maps onto far fewer cells than an indexed read of the
-  // wide result
-  lgs_parse_result_t captured;
+  for (genvar s = 0; s < FinishSlices; s++) begin : g_slice
+    logic [CtxPerEngine-1:0][FinishSliceW-1:0] slice_in;
 
-  always_comb begin
-    captured = '0;
-    for (int l = 0; l < CtxPerEngine; l++) begin
-      captured |= result_i[l] & {$bits(lgs_parse_result_t) {capture_q[l]}};
+    for (genvar l = 0; l < CtxPerEngine; l++) begin : g_ctx
+      assign slice_in[l] = result_in[l][s*FinishSliceW+:FinishSliceW];
     end
+
+    lgs_parse_finish_slice u_slice (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .capture_i(capture),
+        .result_i (slice_in),
+        .result_o (result_out[s*FinishSliceW+:FinishSliceW])
+    );
   end
 
-  // the result is taken a cycle after the offer, so that it holds the writes of the last
-  // step, which are made at the end of the cycle the offer is chosen in
-  always_ff @(posedge clk_i) begin
-    if (capture_q != '0) begin
-      result_q <= captured;
-    end
+  assign result_o = lgs_parse_result_t'(result_out[ResultW-1:0]);
+
+  if (PaddedW > ResultW) begin : g_pad
+    logic unused_pad;
+    assign unused_pad = ^result_out[PaddedW-1:ResultW];
   end
 
-  assign offer_o  = offer_q;
-  assign result_o = result_q;
-  assign free_o   = free_q;
-
-  `LGS_ASSERT_NEVER(TakenEarly_A, taken_i && (!offer_q.valid || capture_q != '0), clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(FreeNotDone_A, (free_q & ~done_i) != '0, clk_i, !rst_ni)
-  `LGS_ASSERT_NEVER(ClaimedIdle_A, (claimed_q & ~done_i) != '0, clk_i, !rst_ni)
-  `LGS_ASSERT(OneCapture_A, $onehot0(capture_q), clk_i, !rst_ni)
+  `LGS_ASSERT(OfferFrame_A,
+              offer_o.valid && capture == '0 |-> result_o.kind inside {SlotPkt, SlotDrop, SlotPunt},
+              clk_i, !rst_ni)
 
 endmodule

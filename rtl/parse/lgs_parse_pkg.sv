@@ -347,4 +347,29 @@ package lgs_parse_pkg;
     return once[15:0] + 16'(once[16]);
   endfunction
 
+  // result fields above the phv, which the output arbiter's metadata leaf takes
+  typedef struct packed {
+    lgs_slot_kind_e        kind;
+    logic                  epoch;
+    logic [PortW-1:0]      port;
+    lgs_policy_e           policy;
+    logic [NumHeaders-1:0] hdr_valid;
+    lgs_perr_e             perr;
+    logic [8:0]            payload_off;
+    logic [FrameLenW-1:0]  frame_len;
+    logic [BufAddrW-1:0]   buf_ptr;
+    logic [TimeW-1:0]      ts_ingress;
+    lgs_csum_info_t        csum;
+  } lgs_parse_info_t;
+
+  // result path slices, each a leaf of its own. 69 bits cut the result into 55 slices with
+  // no padding, and a store slice of 128 bits fills exactly two 64-bit RAM macros
+  localparam int unsigned ResultW = $bits(lgs_parse_result_t);
+  localparam int unsigned FinishSliceW = 69;
+  localparam int unsigned FinishSlices = (ResultW + FinishSliceW - 1) / FinishSliceW;
+  localparam int unsigned ReorderSliceW = 128;
+  localparam int unsigned ReorderSlices = (ResultW + ReorderSliceW - 1) / ReorderSliceW;
+  localparam int unsigned ArbiterSliceW = 128;
+  localparam int unsigned ArbiterSlices = (PhvW + ArbiterSliceW - 1) / ArbiterSliceW;
+
 endpackage
