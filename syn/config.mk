@@ -128,6 +128,12 @@ UTILIZATION_lgs_xbar_slice = 25
 UTILIZATION_lgs_port_in = 60
 export CORE_UTILIZATION = $(or $(UTILIZATION_$(UNIT)),40)
 
+# Detailed placement of the counter and meter left three tie cells of RAM macro
+# inputs at their pins under the macros' halo, beyond its default search
+# distance of about 27 um.
+WIDE_DISPLACEMENT_LEAVES = lgs_cntmtr
+export DETAIL_PLACEMENT_ARGS = $(if $(filter $(UNIT),$(WIDE_DISPLACEMENT_LEAVES)),-max_displacement {200 200})
+
 # Hold is repaired with a margin on the leaves where the routed parasitics
 # left less hold slack than the global-route estimate did. In the input port
 # every bit of the buffer RAM's write data needs hold buffers, because the
