@@ -36,6 +36,39 @@ QUALIFIED = {
          "reset flop"),
     ],
 }
+
+# Storage without reset whose data outputs a valid of the parent qualifies, by leaf: (output,
+# valid, parent outputs, reason). The valid is parent.port, or a field of a packed port
+# (parent.port.field). The netlist runs beside the leaf's own RTL on the same stimulus, every
+# output must equal the RTL's in all four states in every cycle after reset, a data bit may be
+# unknown only while the RTL's bit has never been known, and every data bit must be seen at
+# both values.
+STORAGE = {
+    "lgs_parse_ctx_window": [
+        ("window_o", "lgs_parse_ctx.view_o.ready", ("window_o",),
+         "the context reads its window only once ready is set, which follows the write of "
+         "every word up to the frame's limit"),
+    ],
+    "lgs_parse_ctx_phv": [
+        ("phv_o", "lgs_parse_ctx.done_o", ("result_o",),
+         "the context sends the phv in result_o, read only while done_o, and alloc_i clears "
+         "it before the first write"),
+    ],
+    "lgs_parse_ctx_ctrl": [
+        ("hdr_valid_o", "lgs_parse_ctx.done_o", ("result_o",),
+         "the context sends the header valid bits in result_o, read only while done_o, and "
+         "alloc_i clears them with the phv"),
+    ],
+    "lgs_parse_finish_slice": [
+        ("result_o", "lgs_parse_finish.offer_o.valid", ("result_o",),
+         "the finish unit sends the captured result in result_o, which is taken with the offer "
+         "once the capture that follows the offer has passed"),
+    ],
+    "lgs_stage_out_slice": [
+        ("phv_o", "lgs_stage_out.slot_o.meta.kind", ("slot_o",),
+         "the stage sends the phv in slot_o, whose kind from a reset flop marks an empty slot"),
+    ],
+}
 RESET_CYCLES = 8
 FLUSH_CYCLES = 16
 LIBRARIES = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz",
@@ -241,6 +274,10 @@ def read_ports(netlist):
         raise ValueError("no port list in the module header")
     names = [name.strip() for name in header.group(1).split(",") if name.strip()]
     body = text[header.end():].split("endmodule")[0]
+
+    # Yosys writes a parallel case of elaborated RTL as a function, whose inputs are not ports
+    # of the module.
+    body = re.sub(r"^\s*function\b.*?^\s*endfunction\b", " ", body, flags=re.M | re.S)
     declared = {}
     for statement in body.split(";"):
         declaration = re.fullmatch(r"\s*(input|output|inout)\b\s*(?:\[(\d+):(\d+)\])?(.*)",
@@ -265,15 +302,68 @@ def read_ports(netlist):
     return module, [declared[name] for name in names]
 
 
-def qualified_outputs(module, ports):
-    """Rows of QUALIFIED for the module, each (output, valid, parent, parent outputs, reason),
-    after checking that every port they name exists. Raises ValueError on a stale row."""
+def struct_fields(type_name):
+    """Member names and types of a packed struct typedef of the RTL."""
+    for path in sorted(RTL.rglob("*.sv")):
+        text = re.sub(r"//[^\n]*", "", path.read_text())
+        match = re.search(rf"typedef\s+struct\s+packed\s*\{{([^{{}}]*)\}}\s*{type_name}\s*;", text)
+        if match:
+            fields = {}
+            for statement in match.group(1).split(";"):
+                words = re.findall(r"\[[^\]]*\]|\w+", statement)
+                names = [word for word in words if not word.startswith("[")]
+                if len(names) >= 2:
+                    fields[names[-1]] = names[0]
+            return fields
+    return {}
+
+
+def port_field(header, port, path):
+    """Whether an output of a module header is a packed struct holding the field path."""
+    declaration = re.search(rf"^[ \t]*output[ \t]+(\w+)\b[^;\n]*?\b{port}\s*,?[ \t]*$", header,
+                            re.M)
+    kind = declaration.group(1) if declaration else None
+    for field in path:
+        kind = struct_fields(kind).get(field) if kind else None
+    return kind is not None
+
+
+def carries(text, instances, data, carried):
+    """Whether the signal connected to data in the instance bodies reaches one of the carried
+    outputs through the assignments of the parent's text. Other instances are not followed."""
+
+    def names(expression):
+        while re.search(r"\[[^\[\]]*\]", expression):
+            expression = re.sub(r"\[[^\[\]]*\]", " ", expression)
+        return set(re.findall(r"(?<![\w.'$])[A-Za-z_]\w*", expression))
+
+    reached = set()
+    for body in instances:
+        connection = re.search(rf"\.{data}\s*\(((?:[^()]|\([^()]*\))*)\)", body)
+        if connection:
+            reached |= names(connection.group(1))
+    assignments = []
+    for statement in text.split(";"):
+        target = re.search(r"\b([A-Za-z_]\w*)(?:\s*\[[^\]]*\]|\.\w+)*\s*<?=(?!=)", statement)
+        if target:
+            assignments.append((target.group(1), names(statement[target.end():])))
+    size = None
+    while size != len(reached):
+        size = len(reached)
+        reached.update(name for name, sources in assignments if sources & reached)
+    return bool(reached & set(carried))
+
+
+def qualified_outputs(module, ports, table=None):
+    """Rows of QUALIFIED (or another table of that form) for the module, each (output, valid,
+    parent, parent outputs, reason), after checking that every port they name exists.
+    Raises ValueError on a stale row."""
     outputs = {name for direction, name, _ in ports if direction == "output"}
     rows = []
-    for data, valid, carried, reason in QUALIFIED.get(module, []):
+    for data, valid, carried, reason in (QUALIFIED if table is None else table).get(module, []):
         if data not in outputs:
             raise ValueError(f"qualified output {data} is not an output of the netlist")
-        parent, _, port = valid.rpartition(".")
+        parent, port, *field = valid.split(".") if "." in valid else ("", valid)
         if not parent:
             if port not in outputs:
                 raise ValueError(f"valid {port} of {data} is not an output of the netlist")
@@ -281,6 +371,9 @@ def qualified_outputs(module, ports):
                 raise ValueError(f"{data} has a valid of the leaf and parent outputs")
             rows.append((data, port, None, (), reason))
             continue
+        if field and table is not STORAGE:
+            raise ValueError(f"valid {valid} of {data} is a field, which the parent run "
+                             f"cannot sample")
         sources = [path for path in RTL.rglob(f"{parent}.sv")
                    if re.search(rf"^module\s+{parent}\b", path.read_text(), re.M)]
         if len(sources) != 1:
@@ -291,13 +384,18 @@ def qualified_outputs(module, ports):
             if not header or not re.search(rf"^\s*output\b[^;]*?\b{name}\s*,?\s*$",
                                            header.group(0), re.M):
                 raise ValueError(f"{parent} has no output {name}")
+        if field and not port_field(header.group(0), port, field):
+            raise ValueError(f"output {port} of {parent} has no field {'.'.join(field)}")
         if not carried:
             raise ValueError(f"no output of {parent} is named to carry {data}")
         instances = re.findall(rf"^\s*{module}\b(?:\s*#\s*\(.*?\))?\s+\w+\s*\((.*?)\);",
                                text, re.M | re.S)
         if not any(re.search(rf"\.{data}\s*\(", body) for body in instances):
             raise ValueError(f"{parent} does not connect {data} of {module}")
-        rows.append((data, port, parent, tuple(carried), reason))
+        if table is STORAGE and not carries(text, instances, data, carried):
+            raise ValueError(f"no assignment of {parent} carries {data} to "
+                             f"{', '.join(carried)}")
+        rows.append((data, ".".join((port, *field)), parent, tuple(carried), reason))
     return rows
 
 
@@ -917,6 +1015,253 @@ def parent_check(module, netlist, ports, rows, cycles):
     return passed, text
 
 
+def random_inputs(ports, held=()):
+    """Lines that draw every input but clk_i, rst_ni and the held ones afresh. A single-bit
+    input is high one cycle in four, so that enables and clears leave the state to settle."""
+    lines = []
+    for direction, name, width in ports:
+        if direction != "input" or name in ("clk_i", "rst_ni", *held):
+            continue
+        if width == 1:
+            lines.append(f"      {name} = ($random(seed) & 3) == 0;")
+        else:
+            lines.append(f"      for (index = 0; index < {width}; index = index + 1) "
+                         f"{name}[index] = $random(seed);")
+    return lines
+
+
+def storage_stimulus(module, ports, work, cycles):
+    """Random values on every input in every cycle."""
+    return ["  task drive;", "    begin", *random_inputs(ports), "    end", "  endtask"]
+
+
+def ctx_ctrl_stimulus(module, ports, work, cycles):
+    """Frames through one context as its engine runs them: alloc_i while the context is idle,
+    a word announced at a time up to the frame's limit, updates and the last one once it is
+    ready, and free_i once it is done. Admission records and updates are random, and half the
+    frames are shorter than the window."""
+    expected = {"alloc_i", "admit_i", "win_ann_i", "apply_i", "last_i", "apply_data_i", "free_i"}
+    inputs = {name for direction, name, _ in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")}
+    if inputs != expected:
+        raise ValueError(f"inputs of {module} differ from those the stimulus drives: "
+                         f"{', '.join(sorted(inputs ^ expected))}")
+    layout, _, constants = package_layout(parent_sources(module), "lgs_parse_admit_t", ["len"],
+                                          ["WindowBytes", "BufWordBytes"], work)
+    low, size = layout["len"]
+    window, word = constants["WindowBytes"], constants["BufWordBytes"]
+    return [
+        "  integer need = 0;",
+        "  integer got = 0;",
+        "  integer length;",
+        "  task drive;",
+        "    begin",
+        *random_inputs(ports, held=expected - {"admit_i", "apply_data_i"}),
+        "      alloc_i = 1'b0;",
+        "      win_ann_i = 1'b0;",
+        "      apply_i = 1'b0;",
+        "      last_i = 1'b0;",
+        "      free_i = 1'b0;",
+        "      if (active_o === 1'b0) begin",
+        "        if (($random(seed) & 3) == 0) begin",
+        "          alloc_i = 1'b1;",
+        f"          if ($random(seed) & 1) admit_i[{low}+:{size}] = 1 + {{$random(seed)}} % "
+        f"{window};",
+        f"          length = admit_i[{low}+:{size}];",
+        "",
+        "          // an empty frame never becomes ready, so none is sent",
+        "          if (length == 0) begin",
+        "            length = 1;",
+        f"            admit_i[{low}+:{size}] = 1;",
+        "          end",
+        f"          need = ((length > {window} ? {window} : length) + {word - 1}) / {word};",
+        "          got = 0;",
+        "        end",
+        "      end else if (done_o === 1'b1) begin",
+        "        free_i = ($random(seed) & 3) == 0;",
+        "      end else if (ready_o === 1'b1) begin",
+        "        apply_i = $random(seed);",
+        "        last_i = ($random(seed) & 7) == 0;",
+        "      end else if (active_o === 1'b1 && got < need) begin",
+        "        win_ann_i = $random(seed);",
+        "        got = got + win_ann_i;",
+        "      end",
+        "    end",
+        "  endtask",
+    ]
+
+
+def stage_out_slice_stimulus(module, ports, work, cycles):
+    """Random inputs with slice_i held at the slice that holds the first control result
+    word, so that the control result path is written too."""
+    _, _, constants = package_layout(parent_sources(module), "", [],
+                                     ["CtrlResultW0", "OutSliceCnts"], work)
+    slice_index = constants["CtrlResultW0"] // constants["OutSliceCnts"]
+    return ["  task drive;", "    begin", *random_inputs(ports, held=("slice_i",)),
+            f"      slice_i = {slice_index};", "    end", "  endtask"]
+
+
+def finish_slice_stimulus(module, ports, work, cycles):
+    """Random results, captured from one context at a time in half the cycles, because the
+    offer leaf raises at most one capture."""
+    width = next(width for _, name, width in ports if name == "capture_i")
+    return ["  task drive;", "    begin", *random_inputs(ports, held=("capture_i",)),
+            f"      capture_i = {width}'d0;",
+            f"      if ($random(seed) & 1) capture_i[{{$random(seed)}} % {width}] = 1'b1;",
+            "    end", "  endtask"]
+
+
+# Stimulus of each storage leaf, a task drive as for the parents; the others take
+# storage_stimulus.
+STORAGE_STIMULUS = {"lgs_parse_ctx_ctrl": ctx_ctrl_stimulus,
+                    "lgs_parse_finish_slice": finish_slice_stimulus,
+                    "lgs_stage_out_slice": stage_out_slice_stimulus}
+
+
+def storage_testbench(module, ports, data, cycles, stimulus, reference=True):
+    """Inputs are unknown while reset is asserted and set by the stimulus after it. With
+    reference, the leaf's RTL runs beside the netlist on the same inputs and every output must
+    equal the RTL's from the first cycle after reset. An output outside data must be known
+    then, and a bit of data may be unknown only while the RTL's bit has never been known."""
+    lines = ["`timescale 1ns/1ps", "module tb;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
+    widths = {name: width for _, name, width in ports}
+    for direction, name, width in ports:
+        if name in ("clk_i", "rst_ni"):
+            continue
+        lines.append(f"  {'reg' if direction == 'input' else 'wire'} [{width - 1}:0] {name};")
+        if reference and direction == "output":
+            lines.append(f"  wire [{width - 1}:0] reference_{name};")
+    for name in data:
+        lines += [f"  reg [{widths[name] - 1}:0] {kind}_{name} = 0;"
+                  for kind in ("known", "ones", "zeros")]
+    connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
+    lines.append(f"  {module} dut (\n{connections}\n  );")
+    if reference:
+        connections = ",\n".join(
+            f"      .{name}({'reference_' if direction == 'output' else ''}{name})"
+            for direction, name, _ in ports)
+        lines.append(f"  {module}__reference reference (\n{connections}\n  );")
+    lines += ["  integer cycle;", "  integer index;", "  integer seed = 1;",
+              "  integer fails = 0;", "  integer differ = 0;", "  integer lost = 0;",
+              "  reg unknown;"]
+    lines.append("  always #0.5 clk_i = ~clk_i;")
+    lines += stimulus
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    lines.append("  initial begin")
+    lines += [f"    {name} = {width}'bx;" for name, width in inputs]
+    lines += [
+        f"    for (cycle = {1 - RESET_CYCLES}; cycle <= {cycles}; cycle = cycle + 1) begin",
+        "      @(negedge clk_i);",
+        "      if (cycle >= 1) begin",
+    ]
+    for name, width in outputs:
+        if reference:
+            lines += [
+                f"        if ({name} !== reference_{name}) begin",
+                f'          if (differ < 20) $display("differ %s in cycle %0d: %h against %h", '
+                f'"{name}", cycle, {name}, reference_{name});',
+                "          differ = differ + 1;",
+                "        end",
+            ]
+        if name not in data:
+            lines += [
+                f"        if (^{name} === 1'bx) begin",
+                f'          if (fails < 20) $display("unknown %s in cycle %0d", "{name}", '
+                "cycle);",
+                "          fails = fails + 1;",
+                "        end",
+            ]
+            continue
+        source = f"reference_{name}" if reference else name
+        lines += [
+            "        unknown = 1'b0;",
+            f"        for (index = 0; index < {width}; index = index + 1) begin",
+            f"          if ({source}[index] !== 1'bx) known_{name}[index] = 1'b1;",
+            f"          else if (known_{name}[index]) unknown = 1'b1;",
+            f"          if ({name}[index] === 1'b1) ones_{name}[index] = 1'b1;",
+            f"          if ({name}[index] === 1'b0) zeros_{name}[index] = 1'b1;",
+            "        end",
+            "        if (unknown) begin",
+            f'          if (lost < 20) $display("lost %s in cycle %0d", "{name}", cycle);',
+            "          lost = lost + 1;",
+            "        end",
+        ]
+    lines += [
+        "      end",
+        "      if (cycle == 0) rst_ni = 1'b1;",
+        "      if (cycle >= 0) drive;",
+        "    end",
+    ]
+    lines += [f'    $display("toggled {name} %b", ones_{name} & zeros_{name});' for name in data]
+    lines += [
+        f'    $display("checked %0d outputs, %0d unknown samples, %0d differing samples, '
+        f'%0d lost samples", {len(outputs)}, fails, differ, lost);',
+        "    $finish;",
+        "  end",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def storage_check(module, netlist, ports, rows, cycles):
+    """The netlist beside the leaf's own RTL on the leaf's stimulus. Every output must equal
+    the RTL's, outputs outside the rows must be known, a data bit may be unknown only while
+    the RTL's has never been known, and every data bit must be seen at both values."""
+    work = BUILD / module / "rtl"
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        reference, _ = elaborate_parent(module, module, work, reference=True)
+        _, reference_ports = read_ports(reference)
+    except ValueError as error:
+        return False, f"RTL not elaborated: {error}"
+    if sorted(reference_ports) != sorted(ports):
+        strays = sorted({name for _, name, _ in set(reference_ports) ^ set(ports)})
+        return False, f"ports of the netlist and the RTL differ in {', '.join(strays[:5])}"
+    data = [name for name, _, _, _, _ in rows]
+    try:
+        stimulus = STORAGE_STIMULUS.get(module, storage_stimulus)(module, ports, work, cycles)
+        stimulus_legal(module, storage_testbench(module, ports, data, cycles, stimulus,
+                                                 reference=False), work)
+    except ValueError as error:
+        return False, f"stimulus of {module}: {error}"
+    (work / "tb.v").write_text(storage_testbench(module, ports, data, cycles, stimulus))
+    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
+                   str(netlist), str(reference), str(MACROS), *map(str, cell_models())]
+    built = subprocess.run(compile_cmd, capture_output=True, text=True)
+    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
+    if built.returncode != 0:
+        return False, "compile failed: " + " | ".join(errors[:5])
+    widths = [line for line in errors if re.search(r"expects \d+ bit", line)]
+    if widths:
+        return False, "ports of the netlist differ in width from the RTL's: " + widths[0]
+    run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
+    (work / "run.log").write_text(run.stdout + run.stderr)
+    summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples, (\d+) differing "
+                        r"samples, (\d+) lost samples", run.stdout)
+    if run.returncode != 0 or not summary:
+        return False, "simulation beside the RTL did not finish, see run.log"
+    toggled = dict(re.findall(r"^toggled (\w+) ([01]+)$", run.stdout, re.M))
+    unknown, differ, lost = (int(summary.group(index)) for index in (2, 3, 4))
+    text = (f"beside its RTL in {cycles} cycles: {differ} samples differing from the RTL, "
+            f"{unknown} unknown samples of other outputs, {lost} samples with data unknown "
+            f"after the RTL's was known")
+    passed = unknown == 0 and differ == 0 and lost == 0
+    for name, valid, parent, _, _ in rows:
+        width = next(width for _, port, width in ports if port == name)
+        both = toggled.get(name, "").count("1")
+        text += (f"; {both} of {width} bits of {name} seen at both values (qualified by "
+                 f"{valid} of {parent})")
+        if both < width:
+            passed = False
+    first = [line for line in run.stdout.splitlines()
+             if line.startswith(("unknown", "differ", "lost"))]
+    if first:
+        text += "; first: " + ", ".join(first[:3])
+    return passed, text
+
+
 def leaf_check(module, netlist, ports, checked, cycles):
     """Unknown samples of the leaf's own testbench, and the first of them."""
     work = BUILD / module
@@ -953,10 +1298,18 @@ def check(netlist, library, cycles):
         qualified = qualified_outputs(module, ports)
     except ValueError as error:
         return module, False, f"stale row of QUALIFIED: {error}"
+    try:
+        storage = qualified_outputs(module, ports, STORAGE)
+    except ValueError as error:
+        return module, False, f"stale row of STORAGE: {error}"
+    parents = sorted({parent for _, _, parent, _, _ in qualified if parent})
+    twice = {row[0] for row in qualified} & {row[0] for row in storage}
+    if twice:
+        return module, False, f"{', '.join(sorted(twice))} in both QUALIFIED and STORAGE"
+    qualified += storage
     control, defined, gated, flushed, left, parent_bits = checks(ports, unreset, qualified)
     checked = control + defined + gated + flushed
-    parents = sorted({parent for _, _, parent, _, _ in qualified if parent})
-    if not checked and not parents:
+    if not checked and not parents and not storage:
         return module, False, (f"no output checked, {left} output bits hold unreset state or "
                                f"RAM data and no valid of the leaf qualifies them")
     passed, parts, unknown = True, [], []
@@ -984,9 +1337,13 @@ def check(netlist, library, cycles):
     if unknown:
         parts[-1] += "; first: " + ", ".join(unknown[:3])
     for parent in parents:
-        rows = [row for row in qualified if row[2] == parent]
+        rows = [row for row in qualified if row[2] == parent and row not in storage]
         parent_passed, text = parent_check(module, netlist, ports, rows, cycles)
         passed = passed and parent_passed
+        parts.append(text)
+    if storage:
+        storage_passed, text = storage_check(module, netlist, ports, storage, cycles)
+        passed = passed and storage_passed
         parts.append(text)
     return module, passed, "; ".join(parts)
 
