@@ -7,6 +7,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
+from lgsmodel.ingress import RX_FCS, RX_RUNT
 from lgsmodel.parser import parse
 from scapy.layers.inet import IP
 from scapy.layers.l2 import Ether
@@ -20,6 +21,7 @@ from env.monitor import FRAME_SLOTS
 from env.top import Env
 from env.traffic import FrameMaker
 from tests.cases import basic_graph as graph
+from tests.cases import parse_budget
 
 LATENCY_LIMIT = 200
 INSERT_LIMIT = 64
@@ -1014,3 +1016,400 @@ async def sim_speed(dut):
     await e.finish()
     dut._log.info("simulation speed: %s", figures)
     record_result(f"sim_speed_{e.params['NUM_STAGES']}_stages", figures)
+
+
+# the firmware calls write a share of 16 for every port, so these cases write the reset value back
+RESET_SHARE = 32
+LANE_CREDITS = 64
+# context cycles beyond the steps: the window within 13 cycles, the step-slot wait of the
+# latency budget and 10 cycles to the output register
+CONTEXT_OVERHEAD = 13 + 8 + 10
+LONG_STEPS = (16, 32)
+LONG_FRAMES = 3000
+# Rates are taken once the parser has filled, from the growth of the median lag behind the
+# EOPs between the first and the last LAG_FRAMES frames. A port that keeps up ends with the lag
+# it started with, give or take the step-slot wait and the store line of the latency budget.
+LONG_WARM_UP = 300
+LAG_FRAMES = 100
+LAG_TOLERANCE = STEP_SLOT_WAIT + STORE_LINE
+
+
+def reset_shares(fw):
+    fw.parser_global(graph.ETH, init_off0=12, init_off1=14, shares=(RESET_SHARE,) * 4)
+
+
+async def bring_up_probe(dut, seed, watchdog):
+    """The probe header of the budget program ahead of the basic graph, with every share at its
+    reset value, and the lookup and busy programs, in two commits (the active bank is 0)."""
+    e = Env(dut, watchdog, seed=seed)
+    await e.start()
+    await setups.load(e.lgs, parse_budget.program)
+    await e.lgs.wait_commit_done()
+    await setups.load(e.lgs, reset_shares)
+    for program in (setups.lookup_program, setups.busy_program):
+        await setups.load(e.lgs, program, e.params["NUM_STAGES"])
+    assert await e.lgs.commit() == 2
+    await e.lgs.wait_commit_done()
+    return e
+
+
+def line_starts(length, count):
+    """Start cycles of `count` frames of `length` bytes back to back on a 100 Gb/s line."""
+    return [int(i * (length + LINE_OVERHEAD) / LINE_BYTES_PER_CYCLE) for i in range(count)]
+
+
+def probe_frame(rng, steps):
+    """A frame of the probe graph that is accepted on step `steps`, at least 64 bytes long."""
+    frame = parse_budget.frame(steps)
+    return frame + rng.randbytes(max(0, 64 - len(frame)))
+
+
+def steady_rate(cycles):
+    """Events per cycle after the first LONG_WARM_UP of them."""
+    cycles = cycles[LONG_WARM_UP:]
+    return (len(cycles) - 1) / (cycles[-1] - cycles[0]) if len(cycles) > 1 else 0.0
+
+
+def lag_growth(eops, cycles):
+    """Growth of the median lag of `cycles` behind `eops`, one to one, after the warm-up."""
+    lag = [cycle - eop for eop, cycle in zip(eops, cycles)]
+    return median(lag[-LAG_FRAMES:]) - median(lag[LONG_WARM_UP:LONG_WARM_UP + LAG_FRAMES])
+
+
+def following_rate(eops, cycles):
+    """Events per cycle at `cycles` that follow the EOPs at `eops`, one to one."""
+    span = eops[-1] - eops[LONG_WARM_UP]
+    return steady_rate(eops) * span / (span + lag_growth(eops, cycles))
+
+
+def long_frame_bound(steps, frame_beats):
+    """Frames per cycle that one port of `steps`-step frames is given with the other ports idle.
+
+    The limits are the admission of a port at most every third cycle, eight steps per cycle,
+    the share of 32 contexts, each held for the window, the steps and the output register,
+    and 64 lane credits, each held from admission to the last egress beat, which is within
+    200 cycles of the EOP for eight steps and three cycles later for every further step.
+    """
+    share = RESET_SHARE / (STEP_CYCLES * steps + CONTEXT_OVERHEAD)
+    credits = LANE_CREDITS / (LATENCY_LIMIT + STEP_CYCLES * (steps - 8) + frame_beats)
+    return min(1 / 3, STEPS_PER_CYCLE / steps, share, credits)
+
+
+@cocotb.test()
+async def long_frames_alone(dut):
+    """Port 0 alone sends 3,000 frames of 16 and then 3,000 of 32 parse steps back to back on
+    its 100GbE line (64 and 76 bytes, 0.248 and 0.217 frames per cycle) with every share at its
+    reset value, and every frame leaves, in port order and as the model gives it.
+
+    The port is given 0.283 frames per cycle at 16 steps and 0.233 at 32 (long_frame_bound),
+    both above its line rate, so the parser output and the egress lane must keep the line rate.
+    """
+    e = await bring_up_probe(dut, 37, 400000)
+    rng = random.Random(37)
+    config = e.model.config.parser(0)
+    source, sink = e.sources[0], e.sinks[0]
+    for lane in e.sinks:
+        lane.backpressure(1.0)
+
+    results = {}
+    failures = []
+    for steps in LONG_STEPS:
+        templates = [probe_frame(rng, steps) for _ in range(16)]
+        for frame in templates:
+            parsed = parse(config, frame, 0)
+            assert (parsed.steps, parsed.perr) == (steps, P.PERR_NONE), f"frame takes {parsed.steps} steps"
+        length = len(templates[0])
+        assert all(len(frame) == length for frame in templates)
+        starts = line_starts(length, LONG_FRAMES)
+        first_eop, first_slot, first_out = len(source.eop_cycles), len(e.monitor.slots), len(sink.frames)
+        first_latency = len(e.scoreboard.latency)
+        for start, next_start in zip(starts, starts[1:] + [None]):
+            gap = 0 if next_start is None else next_start - start - beats(templates[0])
+            source.send(mac.good(rng.choice(templates)), gap=gap)
+        e.harness.extend(20 * LONG_FRAMES + 100000)
+        await e.scoreboard.drain()
+
+        # rates at the ingress, the parser output and the egress
+        eops = source.eop_cycles[first_eop:]
+        slots = [slot for slot in e.monitor.slots[first_slot:] if slot.kind in FRAME_SLOTS]
+        out = sink.frames[first_out:]
+        if not len(eops) == len(slots) == len(out) == LONG_FRAMES:
+            failures.append(f"{steps} steps: {LONG_FRAMES} frames sent, {len(eops)} EOPs, {len(slots)} slots, "
+                            f"{len(out)} out")
+            continue
+        offered = steady_rate(eops)
+        points = {"parser output": [slot.cycle for slot in slots], "egress": [f.sof_cycle for f in out]}
+        rates = {name: following_rate(eops, cycles) for name, cycles in points.items()}
+        growth = {name: lag_growth(eops, cycles) for name, cycles in points.items()}
+        bound = long_frame_bound(steps, beats(templates[0]))
+
+        # per frame: lag from EOP to the parser output, contexts and credits held
+        admitted = [slot.ts_ingress + (slot.cycle - slot.ts_pipe) for slot in slots]
+        parse_cycles = [slot.ts_pipe + 1 - slot.ts_ingress for slot in slots]
+        credit_cycles = [f.eop_cycle + 1 - a for f, a in zip(out, admitted)]
+        lag = [slot.cycle - eop for slot, eop in zip(slots, eops)]
+        latency = [v for _, _, v in e.scoreboard.latency[first_latency:]]
+        stamps = [f.user["ts_ingress"] for f in out]
+        result = {"frame_bytes": length, "frames": LONG_FRAMES, "egress_frames": len(out),
+                  "offered_per_cycle": round(offered, 4), "parsed_per_cycle": round(rates["parser output"], 4),
+                  "egress_per_cycle": round(rates["egress"], 4), "bound_per_cycle": round(bound, 4),
+                  "lag_growth_cycles": growth, "lag_tolerance_cycles": LAG_TOLERANCE,
+                  "parse_cycles": {"min": min(parse_cycles), "median": median(parse_cycles),
+                                   "max": max(parse_cycles)},
+                  "frames_in_parser_mean": round(offered * sum(parse_cycles[LONG_WARM_UP:])
+                                                 / len(parse_cycles[LONG_WARM_UP:]), 1),
+                  "credit_cycles": {"median": median(credit_cycles), "max": max(credit_cycles)},
+                  "credits_held_mean": round(offered * sum(credit_cycles[LONG_WARM_UP:])
+                                             / len(credit_cycles[LONG_WARM_UP:]), 1),
+                  "parsed_per_cycle_first_to_last": round(steady_rate([slot.cycle for slot in slots]), 4),
+                  "lag_cycles": {"first": median(lag[LONG_WARM_UP:LONG_WARM_UP + LAG_FRAMES]),
+                                 "last": median(lag[-LAG_FRAMES:]), "max": max(lag)},
+                  "latency": latency_figures(latency),
+                  "order_errors": sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31)}
+        results[f"{steps}_steps"] = result
+        dut._log.info("port 0 alone at %d steps: %s", steps, result)
+
+        if result["order_errors"]:
+            failures.append(f"{steps} steps: {result['order_errors']} frames out of port order")
+        # the port keeps its line rate, or reaches the bound where that is lower
+        for name, rate in rates.items():
+            if bound >= offered and growth[name] > LAG_TOLERANCE:
+                failures.append(f"{steps} steps: the lag at the {name} grew by {growth[name]} cycles, "
+                                f"{rate:.4f} frames per cycle against {offered:.4f} offered and {bound:.4f} given")
+            elif bound < offered and rate < bound:
+                failures.append(f"{steps} steps: {rate:.4f} frames per cycle at the {name} against "
+                                f"{offered:.4f} offered and {bound:.4f} given")
+
+    name = f"long_frames_alone_{e.params['NUM_STAGES']}_stages"
+    results.update({"stages": e.params["NUM_STAGES"], "share": RESET_SHARE})
+    record_result(name, results)
+    await e.finish()
+    rx, perr, tx = await e.lgs.drop_counters()
+    results.update({"rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()), "parse_errors": sum(perr.values())})
+    record_result(name, results)
+    if results["rx_drops"] or results["tx_drops"] or results["parse_errors"]:
+        failures.append(f"{results['rx_drops']} frames dropped at the port, {results['tx_drops']} at the egress, "
+                        f"{results['parse_errors']} parse errors")
+    assert not failures, "\n".join(failures)
+
+
+# A window of four words is taken within 13 cycles of its first request, against 4 with free
+# banks, so in the block a frame of at most eight steps reaches slot_o within the 50 cycles of
+# the parser's latency budget and those 9 cycles.
+WINDOW_FETCH_BOUND = 13
+FREE_BANK_FETCH = 4
+PARSE_LIMIT = 50 + WINDOW_FETCH_BOUND - FREE_BANK_FETCH
+
+# The frames that arrive behind a jumbo wait on the lane for it and then leave back to back.
+# Each is 100 bytes, two buffer words, and parses 26 probe steps to a payload offset of 64, so
+# the lane reads only its second word, all of them in one bank, and sends 50 bytes. A 64-byte
+# frame after them moves the next address into that bank, where the bad frames then rewind.
+# The probes are placed by the latency of an idle lane at eight stages (175 to 178 cycles,
+# tb_targets.latency) so that their windows are fetched while that backlog drains.
+IDLE_LANE_LATENCY = 176
+BACKLOG_FRAMES = 56
+BACKLOG_STEPS = 26
+BACKLOG_LENGTH = 100
+BACKLOG_PAYLOAD_OFFSET = 64
+BACKLOG_GAP = 2
+PROBE_LENGTHS = (256, 320)
+PROBE_OFFSETS = (6, 40, 80)
+REWIND_TAIL = 40
+REWIND_ROUNDS = 12
+GOOD_KINDS = ("jumbo", "backlog", "align", "probe")
+# a port releases at most every other cycle, and round-robin over four ports within four
+ORDER_SPACING = 4
+
+
+def rewound_frame(rng):
+    """A runt or a frame with a bad FCS, two beats long, which the port drops at its last beat."""
+    if rng.random() < 0.25:
+        return "runt", mac.runt(rng, rng.randrange(mac.BEAT_BYTES + 1, mac.MIN_FRAME))
+    return "fcs", mac.bad_fcs(rng.randbytes(rng.randrange(mac.MIN_FRAME, 2 * mac.BEAT_BYTES + 1)))
+
+
+def rewind_schedule(rng, maker, config, rounds):
+    """Port 0's frames in order, in rounds: a jumbo, the backlog frames, a 64-byte frame, and
+    two-beat bad frames back to back up to the end of the lane's backlog, with the probes of
+    four-word windows among them while the backlog drains.
+
+    Items are (start cycle, kind, beats, frame, gap after the frame).
+    """
+    items = []
+    cycle = 0
+
+    def add(kind, frame_beats, frame=None, gap=0):
+        nonlocal cycle
+        items.append((cycle, kind, frame_beats, frame, gap))
+        cycle += len(frame_beats) + gap
+
+    def good(kind, frame, gap=0):
+        result = parse(config, frame, 0)
+        assert result.perr == P.PERR_NONE, f"{kind} frame ends in parse error {result.perr}"
+        if kind == "backlog":
+            assert (result.steps, result.meta.payload_off) == (BACKLOG_STEPS, BACKLOG_PAYLOAD_OFFSET), \
+                f"backlog frame takes {result.steps} steps to offset {result.meta.payload_off}"
+        else:
+            assert result.steps <= 8, f"{kind} frame takes {result.steps} steps"
+        add(kind, mac.good(frame), frame, gap)
+
+    for _ in range(rounds):
+        jumbo = sized_kind(maker, rng.choice(SHORT_KINDS), rng.randint(*JUMBO_LENGTHS))
+        good("jumbo", jumbo)
+        drain = cycle - 1 + IDLE_LANE_LATENCY + beats(jumbo)
+        for _ in range(BACKLOG_FRAMES):
+            frame = parse_budget.frame(BACKLOG_STEPS)
+            good("backlog", frame + rng.randbytes(BACKLOG_LENGTH - len(frame)), BACKLOG_GAP)
+        good("align", short_frames(maker, 1)[0])
+        for offset in PROBE_OFFSETS:
+            probe = sized_kind(maker, rng.choice(SHORT_KINDS), rng.randint(*PROBE_LENGTHS))
+            while cycle + beats(probe) <= drain + offset:
+                add(*rewound_frame(rng))
+            good("probe", probe)
+        while cycle < drain + 2 * BACKLOG_FRAMES + REWIND_TAIL:
+            add(*rewound_frame(rng))
+    return items
+
+
+def drain_runs(frames, length=8):
+    """(first, last) cycles of the runs of at least `length` egress frames of at most 64 bytes sent
+    back to back."""
+    runs = []
+    run = []
+    for frame in frames:
+        short = len(frame.data) <= 64
+        if short and run and frame.sof_cycle <= run[-1].eop_cycle + 1 + LANE_SLACK:
+            run.append(frame)
+            continue
+        if len(run) >= length:
+            runs.append((run[0].sof_cycle, run[-1].eop_cycle))
+        run = [frame] if short else []
+    if len(run) >= length:
+        runs.append((run[0].sof_cycle, run[-1].eop_cycle))
+    return runs
+
+
+@cocotb.test()
+async def latency_rewind_wait(dut):
+    """Port 0 sends two-beat bad frames back to back while its egress lane drains a backlog of
+    frames whose payload words all lie in the bank that the bad frames rewind to, and three
+    probes of four-word windows are fetched in each drain. Ports 1 to 3 send 64-byte frames at
+    line rate and the traffic manager is always ready.
+
+    Every good frame of port 0 of at most eight steps must reach slot_o within PARSE_LIMIT
+    cycles of its admission, every frame of at most eight steps that the lane does not hold up
+    must leave within 200 cycles of its accepted EOP, and every bad frame must be counted once.
+    """
+    e = await bring_up_probe(dut, 39, 800000)
+    rng = random.Random(39)
+    maker = FrameMaker(39)
+    config = e.model.config.parser(0)
+    for sink in e.sinks:
+        sink.backpressure(1.0)
+    items = rewind_schedule(rng, maker, config, REWIND_ROUNDS)
+    span = items[-1][0] + len(items[-1][2]) + items[-1][4]
+    for _, _, frame_beats, _, gap in items:
+        e.sources[0].send(frame_beats, gap=gap)
+    templates = short_frames(maker, 64)
+    for port in range(1, 4):
+        for _ in range(span // LINE_RATE_CYCLES):
+            e.sources[port].send(mac.good(rng.choice(templates)), gap=LINE_RATE_CYCLES - 2)
+    e.harness.extend(span + 100000)
+    await e.finish()
+    rx, perr, tx = await e.lgs.drop_counters()
+
+    # port 0 frame by frame: admission and parse time from the slot, first egress beat
+    source, sink = e.sources[0], e.sinks[0]
+    kinds = [item[1] for item in items]
+    goods = [(i, kind) for i, kind in enumerate(kinds) if kind in GOOD_KINDS]
+    assert len(source.eop_cycles) == len(items), f"{len(items)} frames sent, {len(source.eop_cycles)} EOPs"
+    assert len(sink.frames) == len(goods), f"{len(goods)} good frames sent on port 0, {len(sink.frames)} out"
+    slots = {(slot.port, slot.ts_ingress): slot for slot in e.monitor.slots if slot.kind == P.SLOT_PKT}
+    port_slots = [slot.cycle for slot in e.monitor.slots if slot.port == 0 and slot.kind in FRAME_SLOTS]
+    released_before = dict(zip(port_slots[1:], port_slots))
+    rewinds = [(source.sop_cycles[i], source.eop_cycles[i]) for i, kind in enumerate(kinds) if kind in ("fcs", "runt")]
+    drains = drain_runs(sink.frames)
+    rows = []
+    previous_end = None
+    for (i, kind), out in zip(goods, sink.frames):
+        previous_end, held_end = out.eop_cycle, previous_end
+        slot = slots[(0, out.user["ts_ingress"])]
+        admitted = slot.ts_ingress + (slot.cycle - slot.ts_pipe)
+        fetch = (admitted, admitted + WINDOW_FETCH_BOUND)
+        older = released_before.get(slot.cycle)
+        rows.append({"kind": kind, "latency": out.sof_cycle - source.eop_cycles[i],
+                     "order_held": older is not None and older > admitted + PARSE_LIMIT - ORDER_SPACING
+                     and slot.cycle <= older + ORDER_SPACING,
+                     "parse": slot.ts_pipe + 1 - slot.ts_ingress,
+                     "lane_held": held_end is not None and out.sof_cycle <= held_end + 1 + LANE_SLACK,
+                     "in_drain": any(first <= fetch[0] and fetch[1] <= last for first, last in drains),
+                     "beside_rewinds": any(first <= fetch[1] and fetch[0] <= last for first, last in rewinds)})
+
+    def figures(selected):
+        if not selected:
+            return None
+        latency = sorted(row["latency"] for row in selected)
+        parse_cycles = sorted(row["parse"] for row in selected)
+        out = {"frames": len(selected), "latency": [latency[0], latency[len(latency) // 2], latency[-1]],
+               "parse": [parse_cycles[0], parse_cycles[len(parse_cycles) // 2], parse_cycles[-1]]}
+        if all(row["kind"] != "backlog" for row in selected):
+            out["parse_over_limit"] = sum(1 for v in parse_cycles if v > PARSE_LIMIT)
+        return out
+
+    # the backlog frames take 26 steps, so only the others are held to the latency budget,
+    # and of those only the ones that no older frame of the port held at the reorder store
+    lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(1, 4)}
+    budgeted = [row for row in rows if row["kind"] != "backlog" and not row["order_held"]]
+    free = [row for row in budgeted if not row["lane_held"]]
+    probes = [row for row in budgeted if row["kind"] == "probe"]
+    spacing = sorted(b.sof_cycle - a.sof_cycle for a, b in zip(sink.frames, sink.frames[1:])
+                     if len(a.data) <= 64 and len(b.data) <= 64)
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "parse_limit": PARSE_LIMIT, "cycles": span,
+              "port0_frames": {kind: kinds.count(kind) for kind in GOOD_KINDS + ("fcs", "runt")},
+              "drain_runs": len(drains),
+              "drain_frame_spacing": {"min": spacing[0], "median": median(spacing)} if spacing else None,
+              "port0": {kind: figures([row for row in rows if row["kind"] == kind]) for kind in GOOD_KINDS},
+              "port0_order_held": {kind: sum(1 for row in rows if row["kind"] == kind and row["order_held"])
+                                   for kind in GOOD_KINDS if kind != "backlog"},
+              "probes_in_drain_beside_rewinds": figures([row for row in probes
+                                                         if row["in_drain"] and row["beside_rewinds"]]),
+              "port0_lane_free": figures(free),
+              "port0_lane_free_over_limit": sum(1 for row in free if row["latency"] > LATENCY_LIMIT),
+              "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values},
+              "rx_drops_port0": {"runt": rx[(0, RX_RUNT)], "fcs": rx[(0, RX_FCS)],
+                                 "all": sum(rx[(0, r)] for r in range(regs.RX_REASONS))},
+              "rx_drops_other_ports": sum(rx[(p, r)] for p in range(1, 4) for r in range(regs.RX_REASONS)),
+              "parse_errors": sum(perr.values()),
+              "tx_drops": [sum(tx[(p, r)] for r in range(regs.TX_REASONS)) for p in range(4)]}
+    dut._log.info("latency with window fetches beside rewound bad frames: %s", result)
+    record_result(f"latency_rewind_wait_{result['stages']}_stages", result)
+
+    failures = []
+    slow = [row for row in budgeted if row["parse"] > PARSE_LIMIT]
+    if slow:
+        failures.append(f"{len(slow)} good frames of port 0 reach slot_o more than {PARSE_LIMIT} cycles after "
+                        f"their admission ({sum(1 for row in slow if row['kind'] == 'probe')} probes), "
+                        f"at most {max(row['parse'] for row in slow)}")
+    if result["port0_lane_free_over_limit"]:
+        failures.append(f"{result['port0_lane_free_over_limit']} frames of port 0 that the lane did not hold "
+                        f"take more than {LATENCY_LIMIT} cycles, at most {result['port0_lane_free']['latency'][2]}")
+    sent = span // LINE_RATE_CYCLES
+    for lane, values in lanes.items():
+        if len(values) != sent:
+            failures.append(f"lane {lane}: {len(values)} of {sent} good frames measured")
+        elif result["lanes"][lane]["over_limit"]:
+            failures.append(f"lane {lane}: {result['lanes'][lane]['over_limit']} frames over {LATENCY_LIMIT} "
+                            f"cycles, at most {result['lanes'][lane]['max']}")
+    drops = result["rx_drops_port0"]
+    if (drops["runt"], drops["fcs"], drops["all"]) != (kinds.count("runt"), kinds.count("fcs"),
+                                                       kinds.count("runt") + kinds.count("fcs")):
+        failures.append(f"port 0 counted {drops} for {kinds.count('runt')} runts and {kinds.count('fcs')} "
+                        "frames with a bad FCS")
+    if result["rx_drops_other_ports"] or any(result["tx_drops"]) or result["parse_errors"]:
+        failures.append(f"{result['rx_drops_other_ports']} good frames dropped at ports 1 to 3, egress drops "
+                        f"{result['tx_drops']}, {result['parse_errors']} parse errors")
+    placed = result["probes_in_drain_beside_rewinds"]
+    if placed is None or placed["frames"] < REWIND_ROUNDS:
+        failures.append(f"only {placed and placed['frames']} of {kinds.count('probe')} probes were fetched beside "
+                        "rewound frames while the lane drained its backlog, unheld by older frames of the port")
+    assert not failures, "\n".join(failures)

@@ -31,9 +31,15 @@ def test_line_rate_bad_frames(testcase):
 
 @LONG
 @pytest.mark.parametrize("testcase", ["latency_eight_step_three_ports", "latency_budget_neighbour",
-                                      "latency_budget_neighbour_paced", "latency_commit", "latency_bank_wait"])
+                                      "latency_budget_neighbour_paced", "latency_commit", "latency_bank_wait",
+                                      "latency_rewind_wait"])
 def test_latency_cases(testcase):
     run_top("tb_targets", "top_s8", testcase=testcase)
+
+
+@LONG
+def test_long_frames_alone():
+    run_top("tb_targets", "top_s8", testcase="long_frames_alone")
 
 
 @LONG
