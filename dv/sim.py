@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 import resource
 import shutil
 import time
@@ -104,6 +105,17 @@ class _Verilator(Verilator):
             cmds[0] = [str(coverage_main(self.build_dir)) if arg == cocotb_main else arg for arg in cmds[0]]
         cmds[-1] = [*cmds[-1], *MAKE_VARS, *cache_vars()]
         return cmds
+
+
+def config_params(unit):
+    """Parameters a unit is laid out with, from the layout or synthesis lists of syn/config.mk."""
+    text = (ROOT / "syn" / "config.mk").read_text()
+    for prefix in ("LAYOUT_PARAMS_", "PARAMS_"):
+        match = re.search(rf"^{prefix}{unit}\s*=\s*(.*)$", text, re.M)
+        if match:
+            words = match.group(1).split()
+            return dict(zip(words[::2], words[1::2]))
+    return {}
 
 
 def read_filelist(name):

@@ -491,17 +491,6 @@ def testbench(module, ports, checked, cycles):
     return "\n".join(lines) + "\n"
 
 
-def config_params(unit):
-    """Parameters a unit is laid out with, from the layout or synthesis lists of syn/config.mk."""
-    text = (ROOT / "syn" / "config.mk").read_text()
-    for prefix in ("LAYOUT_PARAMS_", "PARAMS_"):
-        match = re.search(rf"^{prefix}{unit}\s*=\s*(.*)$", text, re.M)
-        if match:
-            words = match.group(1).split()
-            return dict(zip(words[::2], words[1::2]))
-    return {}
-
-
 def parent_sources(parent):
     """Sources of the smallest RTL file list that holds the parent."""
     lists = [sim.read_filelist(path.name) for path in sorted(RTL.glob("*.f"))]
@@ -517,7 +506,7 @@ def elaborate_parent(parent, leaf, work, reference=False):
     flattened in and the module is renamed <parent>__reference."""
     # Initial values are dropped, as the flow drops them, so that all state starts unknown.
     name = "reference" if reference else "parent"
-    params = " ".join(f"-G {key}={value}" for key, value in config_params(parent).items())
+    params = " ".join(f"-G {key}={value}" for key, value in sim.config_params(parent).items())
     sources = " ".join(str(path) for path in parent_sources(parent))
     blackbox = "" if reference else f"--blackboxed-module {leaf} "
     script = [

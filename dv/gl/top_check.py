@@ -47,17 +47,6 @@ def cell_models(work):
     return models
 
 
-def config_params(unit):
-    """Parameters a leaf is laid out with, from the layout or synthesis lists of syn/config.mk."""
-    text = (ROOT / "syn" / "config.mk").read_text()
-    for prefix in ("LAYOUT_PARAMS_", "PARAMS_"):
-        match = re.search(rf"^{prefix}{unit}\s*=\s*(.*)$", text, re.M)
-        if match:
-            words = match.group(1).split()
-            return dict(zip(words[::2], words[1::2]))
-    return {}
-
-
 def netlist_ports(netlist):
     """(name, width) of the netlist's ports in header order; exits on a port that the header
     and the declarations do not agree on."""
@@ -99,7 +88,7 @@ def wrap(module, netlist, source, work):
     if sorted(rtl_ports) != sorted(name for name, _ in ports):
         differ = sorted(set(rtl_ports) ^ {name for name, _ in ports})
         sys.exit(f"{module}: ports of the netlist and the RTL differ in {', '.join(differ[:5])}")
-    laid_out = config_params(module)
+    laid_out = sim.config_params(module)
     unknown = set(laid_out) - set(params)
     if unknown:
         sys.exit(f"{module}: syn/config.mk gives parameters it lacks: {', '.join(sorted(unknown))}")
