@@ -83,39 +83,22 @@ be run one at a time.
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
 `.ci/run` was measured on two cores (`taskset -c 0,1`, every other process
-of the machine kept on its other six cores by process tree) with an empty
-HOME, on a clean clone of revision 84b9698, whose tree differs from this
-landing in the documents, in `syn/` and in one refactor of the model and the
-scoreboard (a stage's action read cycle computed in one place), after which
-the model self-tests and the `tb_errors`, `tb_cmds` and `tb_regs` top-level
-cases were run again and passed. With 23 GB available it chose
-2 jobs. It passed its 7 targets in 4,035 s (67 minutes) of wall time, with
-7,945 s of processor time and a peak resident memory of 8.7 GB summed over
-its processes. By target (wall, processor): test-top 3,476 s and 3,974 s (51
-items passed), test-units 4,032 s and 1,591 s (117 items passed), mutants
-1,230 s and 1,455 s (30 drawn rows, 10 regression rows, 3 proofs), formal
-547 s and 491 s (28 proofs), lint 1,918 s and 212 s, elab 1,716 s and 219 s,
-coverage 3 s. The other six cores ran a layout and eight-stage simulations
-at the same time, and processor times grow with that load: the same
-measurement on revision 7059456, whose tests differ only in the ECC cases of
-`tb_errors`, took 3,252 s and 6,269 s of processor time beside a lighter
-load. `make coverage` on this run: lines 98.7% (1,247 of 1,264 points),
-branches 99.4% (1,572 of 1,582) and 88 of 88 cover points, with the
-exclusions of `dv/coverage/exclusions.txt`.
-
-On eight cores, `.ci/run` passed its 7 targets on a clean clone of revision
-0262aa9, whose tree differs from this landing in the README and in the test
-column of one row of the design review, in 2,282 s
-(38 minutes) with 7,117 s of processor time and a peak of 10.2 GB. Two
-layouts and eight-stage simulations shared the machine, so it found 12 GB
-available and chose 2 jobs. By target (wall, processor): test-top 1,613 s
-and 2,893 s (55 items), test-units 1,349 s and 1,517 s (118 items), mutants
-796 s and 1,291 s (30 drawn rows, 10 regression rows, 3 proofs), formal
-967 s and 978 s (40 proofs), lint 519 s and 202 s, elab 521 s and 234 s,
-coverage 3 s, with lines at 98.7% (1,316 of 1,333 points), branches at 99.4%
-(1,658 of 1,668) and 88 of 88 cover points. The two-core measurement above
-was not repeated on this landing's tree, whose processor time is below that
-run's 7,945 s.
+of the machine kept on its other six cores) with an empty HOME, on a clean
+clone of revision c5d330e, whose tree differs from this landing in the
+README and in one function of the gate-level scripts moved into the
+simulation helpers, after which the common unit test was run again and
+passed. With 20 GB available it chose 2 jobs. It passed its 7 targets
+in 3,998 s (67 minutes) of wall time, with 7,150 s of processor time and a
+peak resident memory of 9.6 GB summed over its processes. By target (wall,
+processor): test-top 1,334 s and 1,935 s, test-units 2,563 s and 1,924 s
+(118 items), mutants 1,225 s and 1,825 s (30 drawn rows, 10 regression
+rows, 3 proofs), formal 1,277 s and 1,035 s (40 proofs), lint 1,496 s and
+209 s (33 runs), elab 1,460 s and 220 s, coverage 3 s, with lines at
+98.8% (1,351 of 1,368 points), branches at 99.4% (1,678 of 1,688) and 88 of
+88 cover points. The other six cores
+ran synthesis, layouts and a gate-level build at the same time. The last
+eight-core measurement, on 0262aa9, took 2,282 s (38 minutes) with 7,117 s
+of processor time beside two layouts.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
@@ -227,8 +210,13 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 
 Each figure names the make target that measured it and the revision of the
 RTL it ran on, each case on a clean export of that revision's `rtl/`. The
-parser of 312f0e0 is this landing's (the later RTL commits only split the
-checksum record leaf for layout, with no change of behaviour). ebee0fc
+parser of 312f0e0 is this landing's in behaviour: the later RTL commits
+only cut leaves for layout (the checksum record leaf, and the context, finish,
+reorder and output leaves of the parser and the stage output register into
+slices), each with the same ports and cycle behaviour, and the re-cuts of the
+context, finish, reorder, output and stage output units were proved equivalent
+to the single leaves by induction with Yosys (the reorder store with its RAM
+wrapper as a black box on both sides). ebee0fc
 differs from it in the step share (six slots instead of eight) and the rank
 of a frame in the use cycle of its eighth step; the rows of the one- and
 twelve-stage builds and the insert row were not run again on 312f0e0.
@@ -252,6 +240,8 @@ twelve-stage builds and the insert row were not run again on 312f0e0.
 | one budget frame in 200 among three-step frames on the fourth port, all four ports at the rate of 100GbE at 64 bytes (0.992 frames per cycle) | at most 200 cycles for the 8-step frames, the fourth port's loss within the stated cost (design review DR21) | 40 of 6,000 eight-step frames over 200 cycles, all on one lane, at most 205; the fourth port lost 151.5 slots against a stated cost of 298.5, 35.25 against 37.0 for the first long frame | `make targets` (`ethernet_rate_sparse_budget`), 312f0e0, fails |
 | the same at a frame every four cycles on every port (1.0 frames per cycle) | as above | 187 of 6,000 eight-step frames over 200 cycles, at most 207; loss 142.5 slots against 283 | `make targets` (`line_rate_sparse_budget`), 312f0e0, fails |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 175 to 185 cycles (median 178); the 307 frames fetched while their port wrote one jumbo and sent another, 175 to 183 | `make targets` (`latency_bank_wait`), 312f0e0 |
+| window fetches beside two-beat bad frames rewound back to back into the bank that the egress lane reads every other cycle, 8 stages | a window of four words within 13 cycles of its first request, at most 200 cycles | every probe frame at the parser output within 35 cycles of admission (at most 59 allowed), frames the lane does not hold 179 to 187 cycles and lanes 1 to 3 175 to 190; 1,115 bad-FCS frames and 357 runts each counted once | `make targets` (`latency_rewind_wait`), bb04924 |
+| one port alone at its 100GbE line rate with frames of 16 and of 32 parse steps, 8 stages | no loss (the port's context share and step share allow 0.283 and 0.233 frames per cycle) | 0.248 frames per cycle at 16 steps and 0.217 at 32, each the offered rate, no drop, no growth of the lag behind the EOPs; 15.7 and 24.8 of the port's 32 contexts held on average | `make targets` (`long_frames_alone`), bb04924 |
 | frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost, every frame parsed with the configuration of its epoch | admission paused 31 cycles against a longest parse in flight of 32, every old-epoch frame admitted before every new-epoch one, 2,035 frames carrying the marks of the new parse configuration, 3,200 of 3,200 frames out, 178 to 218 cycles of latency (2,134 over 200, design review DR22) | `make targets` (`latency_commit`), 312f0e0 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 
@@ -271,7 +261,10 @@ every test program (VXLAN termination with an ACL, the per-flow SYN counter,
 metered rate classes, the ECMP hash split and a random program), the corner
 cases of the requirements, the error cases (single- and double-bit errors in
 every ECC-protected table, the scrubber at every rate, ECC counts compared
-with the model in every scrub slot, commit loads included), and one test per
+with the model in every scrub slot, commit loads included, and a packet's
+read of an action word in t+8, t+9 and t+10 of a scrub slot that corrects
+it, t+9 being the cycle of the write-back, in which the packet reads the
+stored word and reports its error again), and one test per
 parse error policy (`tb_perr`: a truncated lookahead, an extract past the
 256-byte window, a TCP header cut short, IHL below 5 plain, behind a VLAN tag
 and inside VXLAN, an IPv4 total length past the frame, a VLAN and an MPLS
@@ -313,107 +306,124 @@ does, and then repairs the design, because an unbuffered input with a wide
 fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
 otherwise leave a slew that placement never sees.
 
-`make synth` ran on the parser's hierarchy on this landing's RTL: each
-parser row names the revision it ran on, and every file of that unit is the
-same there as in this landing. The other units ran on 7650433, and the port
-and control units on a44fea3, whose RTL of those units is this landing's,
-except that the stage's operation slots have since been grouped four to a
-leaf (`lgs_action_group`, eb0fa79) and `lgs_salu` takes its array number as a
-port, so the rows of `lgs_salu`, `lgs_action` and `lgs_stage` are from their
-earlier RTL. `lgs_top` was not synthesized again, so its row times the
-parser before the reorder store.
+`make synth` ran on every unit of this landing's hierarchy. The whole
+hierarchy ran on 20e3bc9, and the units whose files have changed since (the
+context, finish, reorder, output and stage output units, their new slice
+leaves, and the parents above them up to `lgs_top`) ran again on 2e85880,
+whose RTL is this landing's, with the boundary models of the other units
+from the first run. Those other units are the same on both revisions except
+that the parser and stage packages have since gained the constants and types
+of the new slices, which they do not use. Each row names its revision. With
+the synthesis given most of the machine's processor time, the whole
+hierarchy took 1 hour 58 minutes with four units side by side, and the
+re-run 1 hour 14 minutes with three. On 20e3bc9 `lgs_top` held 14,715,063
+cells and met the clock with the same slacks as on this landing's RTL.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
 |---|---|---|---|---|---|---|
-| `lgs_port_in` | 10,961 | 8 | 459.3 | 12.5 | 0 | a44fea3 |
-| `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | a44fea3 |
-| `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | a44fea3 |
-| `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | a44fea3 |
-| `lgs_parse_ctx` | 23,327 | 0 | 935.8 | 34.9 | 0 | ebee0fc |
-| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | ebee0fc |
-| `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | ebee0fc |
-| `lgs_parse_step` | 6,843 | 0 | 107.2 | 47.3 | 0 | 312f0e0 |
-| `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | ebee0fc |
-| `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | ebee0fc |
-| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | ebee0fc |
-| `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | ebee0fc |
-| `lgs_parse_finish` | 31,104 | 0 | 846.1 | 39.3 | 0 | ebee0fc |
-| `lgs_parse_engine` (eight contexts) | 448,678 | 0 | 192.9 | 80.3 | 0 | 312f0e0 |
-| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | ebee0fc |
-| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | ebee0fc |
-| `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | ebee0fc |
-| `lgs_parse_dispatch` | 4,648 | 0 | 209.6 | 33.1 | 64 | 312f0e0 |
-| `lgs_parse_fetch` | 27,892 | 0 | 377.1 | 33.1 | 2,052 | ebee0fc |
-| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | ebee0fc |
-| `lgs_parse_reorder` | 38,433 | 60 | 769.7 | 44.1 | 0 | ebee0fc |
-| `lgs_parse_arbiter` | 21,797 | 0 | 907.6 | 65.1 | 0 | ebee0fc |
-| `lgs_parse_region` | 10,124 | 0 | 394.0 | 33.1 | 0 | 5b2b6cc |
-| `lgs_parse_csum` (23,449 of its own) | 43,697 | 0 | 170.1 | 33.1 | 0 | 5b2b6cc |
-| `lgs_parse` | 4,135,194 | 240 | 295.4 | 38.5 | 0 | 5b2b6cc |
-| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 7650433 |
-| `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 7650433 |
-| `lgs_xbar_hash` | 243,768 | 0 | 400.8 | 33.1 | 0 | 7650433 |
-| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | 7650433 |
-| `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 7650433 |
-| `lgs_action_slot` | 9,263 | 0 | 633.7 | 33.1 | 0 | 7650433 |
-| `lgs_action_group` (four slots) | 36,869 | 0 | 678.4 | 33.1 | 0 | eb0fa79 |
-| `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 7650433 |
-| `lgs_action_mem` | 172,703 | 228 | 304.4 | 33.1 | 0 | 7650433 |
-| `lgs_action` | 631,457 | not kept | 217.7 | 33.1 | not kept | 7650433 |
-| `lgs_salu` (depth 4,096) | 32,656 | 64 | 414.4 | 33.1 | 0 | 7650433 |
-| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 7650433 |
-| `lgs_stage_out` | 22,750 | 0 | 757.1 | 53.1 | 0 | 7650433 |
-| `lgs_stage` | 1,250,477 | 670 | 371.0 | 24.2 | not kept | 7650433 |
-| `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 7650433 |
-| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 7650433 |
-| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 7650433 |
-| `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 7650433 |
-| `lgs_deparse_pack_high` | 21,852 | 0 | 801.6 | 53.1 | 0 | 7650433 |
-| `lgs_deparse_beat` | 19,007 | 0 | 566.5 | 50.8 | not kept | 7650433 |
-| `lgs_deparse_lane` | 55,715 | 40 | 589.5 | 21.4 | not kept | 7650433 |
-| `lgs_deparse` | 485,213 | 160 | 229.6 | 60.6 | not kept | 7650433 |
-| `lgs_top` (eight stages) | 14,835,034 | 5,552 | 188.3 | 33.1 | 0 | 7650433 |
+| `lgs_port_in` | 10,961 | 8 | 459.3 | 12.5 | 0 | 20e3bc9 |
+| `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | 20e3bc9 |
+| `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | 20e3bc9 |
+| `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | 20e3bc9 |
+| `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 20e3bc9 |
+| `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 20e3bc9 |
+| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 20e3bc9 |
+| `lgs_deparse_pack_high` | 21,852 | 0 | 801.6 | 53.1 | 0 | 20e3bc9 |
+| `lgs_deparse_beat` | 19,007 | 0 | 566.5 | 50.8 | 0 | 20e3bc9 |
+| `lgs_deparse_lane` (36,708 of its own) | 55,715 | 40 | 589.5 | 21.4 | 0 | 20e3bc9 |
+| `lgs_deparse` | 485,213 | 160 | 229.6 | 60.6 | 0 | 20e3bc9 |
+| `lgs_parse_ctx_ctrl` | 1,001 | 0 | 915.8 | 35.0 | 0 | 2e85880 |
+| `lgs_parse_ctx_window` | 3,447 | 0 | 1027.3 | 51.1 | 0 | 2e85880 |
+| `lgs_parse_ctx_phv` | 1,149 | 0 | 1116.9 | 53.8 | 0 | 2e85880 |
+| `lgs_parse_ctx` (124 of its own) | 24,105 | 0 | 887.6 | 73.3 | 0 | 2e85880 |
+| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | 20e3bc9 |
+| `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | 20e3bc9 |
+| `lgs_parse_step` | 6,843 | 0 | 107.2 | 47.3 | 0 | 20e3bc9 |
+| `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | 20e3bc9 |
+| `lgs_parse_run` | 18,410 | 0 | 631.7 | 33.1 | 0 | 20e3bc9 |
+| `lgs_parse_finish_offer` | 315 | 0 | 764.2 | 33.2 | 0 | 2e85880 |
+| `lgs_parse_finish_slice` | 632 | 0 | 994.5 | 65.7 | 0 | 2e85880 |
+| `lgs_parse_reorder_slice` | 1,584 | 2 | 947.7 | 30.0 | 0 | 2e85880 |
+| `lgs_parse_arbiter_meta` | 1,330 | 0 | 977.4 | 65.1 | 0 | 2e85880 |
+| `lgs_parse_arbiter_slice` | 882 | 0 | 993.7 | 67.1 | 0 | 2e85880 |
+| `lgs_parse_extract` | 35,476 | 0 | 67.3 | 33.1 | 0 | 20e3bc9 |
+| `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 20e3bc9 |
+| `lgs_parse_finish` (0 of its own) | 35,075 | 0 | 736.0 | 91.1 | 0 | 2e85880 |
+| `lgs_parse_engine` (eight contexts) | 458,873 | 0 | 192.9 | 80.3 | 0 | 2e85880 |
+| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 20e3bc9 |
+| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 20e3bc9 |
+| `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 20e3bc9 |
+| `lgs_parse_dispatch` | 4,648 | 0 | 209.6 | 33.1 | 64 | 20e3bc9 |
+| `lgs_parse_fetch` | 27,892 | 0 | 377.1 | 33.1 | 2,052 | 20e3bc9 |
+| `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | 20e3bc9 |
+| `lgs_parse_reorder` (1 of its own) | 47,521 | 60 | 836.6 | 60.6 | 0 | 2e85880 |
+| `lgs_parse_arbiter` (1 of its own) | 26,027 | 0 | 883.2 | 77.7 | 0 | 2e85880 |
+| `lgs_parse_region` | 10,124 | 0 | 394.0 | 33.1 | 0 | 20e3bc9 |
+| `lgs_parse_csum` (23,449 of its own) | 43,697 | 0 | 170.1 | 33.1 | 0 | 20e3bc9 |
+| `lgs_parse` | 4,257,336 | 240 | 218.4 | 38.5 | 0 | 2e85880 |
+| `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 20e3bc9 |
+| `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 20e3bc9 |
+| `lgs_xbar_hash` (4,594 of its own) | 243,768 | 0 | 400.8 | 33.1 | 0 | 20e3bc9 |
+| `lgs_exact` (depth 1,024) | 135,866 | 192 | 294.6 | 30.9 | 0 | 20e3bc9 |
+| `lgs_tcam` (128 entries) | 96,931 | 0 | 667.6 | 35.1 | 0 | 20e3bc9 |
+| `lgs_action_group` (four slots) | 36,869 | 0 | 678.4 | 33.1 | 0 | 20e3bc9 |
+| `lgs_action_copy` | 45,446 | 76 | 149.0 | 33.1 | 0 | 20e3bc9 |
+| `lgs_action_mem` (36,365 of its own) | 172,703 | 228 | 304.4 | 33.1 | 0 | 20e3bc9 |
+| `lgs_action` (162,338 of its own) | 629,993 | 228 | 217.7 | 33.1 | 0 | 20e3bc9 |
+| `lgs_salu` (depth 4,096) | 32,819 | 64 | 451.7 | 33.1 | 0 | 20e3bc9 |
+| `lgs_cntmtr` | 41,721 | 44 | 189.4 | 26.7 | 0 | 20e3bc9 |
+| `lgs_stage_out_slice` | 5,937 | 0 | 844.8 | 68.7 | 0 | 2e85880 |
+| `lgs_stage_out` (768 of its own) | 24,516 | 0 | 811.7 | 53.1 | 0 | 2e85880 |
+| `lgs_stage` (12,672 of its own) | 1,251,105 | 670 | 371.0 | 24.2 | 0 | 2e85880 |
+| `lgs_top` (eight stages) | 14,851,333 | 5,792 | 335.5 | 33.1 | 0 | 2e85880 |
 
-`lgs_parse_extract` met the clock after the window of the stepping context
-was registered in its own leaf (`lgs_parse_window`) and the run extract moved
-to `lgs_parse_run`. `lgs_parse_ctx`, `_window` and `_run` differ from their
-figures on 38fefa4, for a reason not established. The timing of a leaf with
-tens of thousands of input bits is slow: `lgs_parse_key` (27,053 input bits)
-took 2,457 s in repair and 7,017 s in all on 7650433 (5,948 s of timing on
-ebee0fc), `lgs_parse_hit` 1,441 s, `lgs_parse_finish` 2,159 s and
-`lgs_parse_reorder` 1,617 s, because the repair times the input ports again
-on every pass and the model writer searches the cone of every input bit.
-Each boundary model is written in a session of its own corner from the
-repaired netlist, and `MODEL_JOBS=2` runs the two side by side. The timing
-of the parse engine took 3,308 s, and the parser's hierarchy, with up to
-three units side by side, about two and a half hours.
+The timing of a leaf with tens of thousands of input bits is slow:
+`lgs_parse_key` took 3,938 s of timing, `lgs_parse_engine` 2,964 s (2,478 s
+before its context and finish units were cut),
+`lgs_parse_finish` (before it was cut) 2,177 s, `lgs_parse_reorder` (before
+it was cut) 1,796 s and `lgs_parse_hit` 1,790 s, because the repair times
+the input ports again on every pass and the model writer searches the cone
+of every input bit. Each boundary model is written in a session of its own
+corner from the repaired netlist, and `MODEL_JOBS=2` runs the two side by
+side.
 
-`lgs_parse` meets the clock with +295.4 ps at WC and +38.5 ps at BC. Its
-worst path runs from an engine's context flags (`g_engine[6]`, `active_o`)
-to the dispatch leaf's `ctx_active_i`, whose boundary model asks 1,124.4 ps
-of setup because `copy_o` of the dispatch leaf is an OR over the 64 flags
-with no register. The fetch leaf likewise passes the port buffers' read data
-(`fetch_rdata_i`, `fetch_rvalid_i`) to the context window writes
-(`win_wr_o`) through logic alone. These are the only unregistered leaf
-outputs in the parser (the Through column), and neither reaches an output of
-`lgs_parse`, whose boundary model has no through arc. Every output of
-`lgs_parse` was traced in a separate OpenSTA session to a flop of the
-dispatch, fetch, order or checksum record leaf followed by buffers. The
-parser now holds 4,135,194 cells and 240 macros (four reorder stores of 60),
-150 cells of them its own, against 4,246,061 cells, no macros and 623,271
-cells of its own before the store, when it missed the clock by 181.9 ps in
-the output arbiter's search over the 64 contexts. Every leaf of its own
-logic is below 40,000 cells, the largest the reorder store leaf with 38,433.
-`lgs_top` meets the clock because it times `lgs_parse` through its boundary
-model, which does not hold the paths inside it. The macro count and the
-Through figure of `lgs_action` and the Through figures of `lgs_stage` and
-the deparser's parents were not kept from their runs.
+`lgs_top` meets the clock with +335.5 ps at WC and +33.1 ps at BC, and
+`lgs_parse` with +218.4 ps and +38.5 ps. `lgs_top` and every parent time
+their children through boundary models, which do not hold the paths inside
+them, and every leaf meets the clock on its own. The worst path of
+`lgs_parse` runs from an engine's context flags (`active_o`) to the dispatch
+leaf's `ctx_active_i`, whose boundary model asks 1,124.4 ps of setup because
+`copy_o` of the dispatch leaf is an OR over the 64 flags with no register.
+The flags leave the engine 324.2 ps after the clock at WC, against 247.2 ps
+on 20e3bc9 (+295.4 ps), because they now come from the context's control
+leaf through one more boundary. The fetch leaf likewise passes the port buffers' read data (`fetch_rdata_i`,
+`fetch_rvalid_i`) to the context window writes (`win_wr_o`) through logic
+alone. These are the only unregistered leaf outputs in the parser (the
+Through column), and neither reaches an output of `lgs_parse`, whose boundary
+model has no through arc. The parser holds 4,257,336 cells and 240 macros
+(four reorder stores of 60), 150 cells of them its own, against 4,246,061
+cells, no macros and 623,271 cells of its own before the reorder store, when
+it missed the clock by 181.9 ps in the output arbiter's search over the 64
+contexts. Every leaf of the parser's own logic is below 40,000 cells.
+
+The slices cost cells that a single leaf saves: `lgs_parse_finish` holds
+35,075 cells against 31,104, `lgs_parse_reorder` 47,521 against 38,433,
+`lgs_parse_arbiter` 26,027 against 21,797, `lgs_parse_ctx` 24,105 against
+23,327 and `lgs_stage_out` 24,516 against 22,750, and so the parse engine
+458,873 against 448,678, `lgs_parse` 4,257,336 against 4,135,194 and
+`lgs_top` 14,851,333 against 14,715,063, because logic that
+synthesis shared or removed across the single leaf stays inside each slice's
+black box (in the context, for example, the flops of 12 PHV bytes that the
+result overrides). The own logic of `lgs_parse_ctx` (124 cells) and
+`lgs_stage_out` (768 cells, the metadata register) is in no leaf, like that
+of the other parents.
 
 The hold figures of a parent are taken against fast-corner boundary models
 of its children: on `lgs_xbar_hash`, the worst hold through the slice outputs
@@ -427,8 +437,8 @@ at:
 | Unit | Leaves |
 |---|---|
 | `lgs_port_in` | itself |
-| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place`, `lgs_parse_finish` and eight `lgs_parse_ctx`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; `lgs_parse_dispatch`, `_fetch`, `_order`, four `_reorder`, `_arbiter`, `_csum` and its two `_region` |
-| `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_group` (four operation slots that share the PHV input), `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), `lgs_stage_out` |
+| `lgs_parse` | per engine `lgs_parse_key`, `lgs_parse_hit`, `lgs_parse_step`, `lgs_parse_window`, `lgs_parse_extract`, `lgs_parse_run`, `lgs_parse_place`, the finish register's `lgs_parse_finish_offer` and 55 `_finish_slice`, and per context `lgs_parse_ctx_ctrl`, two `_ctx_window` and 14 `_ctx_phv`; `lgs_parse_store` (16 entries each, eight of them) and `lgs_parse_policy`; `lgs_parse_dispatch`, `_fetch`, `_order`, per port 30 `_reorder_slice`, the output arbiter's `_arbiter_meta` and 28 `_arbiter_slice`, `_csum` and its two `_region` |
+| `lgs_stage` | `lgs_xbar_slice`, `lgs_xbar_crc`, `lgs_exact` (depth 256), `lgs_tcam` (16 entries), `lgs_action_group` (four operation slots that share the PHV input), `lgs_action_copy`, `lgs_salu` (depth 256), `lgs_cntmtr` (full size), four `lgs_stage_out_slice` |
 | `lgs_deparse` | `lgs_deparse_cfg`, `_emit`, `_build`, `_ipv4`, `_ipsum`, `_l4`, `_region`, `_csum` (twice), `_gap`, `_pack_low`, `_pack_high`, `_beat`, `_lane` |
 | `lgs_ctrl` | `lgs_ctrl_host`, `lgs_ctrl_engine` |
 
@@ -447,15 +457,17 @@ bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 `lgs_exact` at depth 256), and the others at full size, at 40% utilization
 except where the pins need a longer die perimeter than 40% leaves them. Pins
 go on M4 and M5, and on the leaves with the most pins also on M6 and M7
-(`lgs_action_slot`, `lgs_xbar_slice`, `lgs_parse_ctx`, `lgs_deparse_build`,
-`_csum`, `_ipsum`, `_pack_low`, `_pack_high`, `_beat` and `lgs_stage_out`),
-which holds 1.75
-times as many pins on the same perimeter. The utilization is lowered to 30%
-for `lgs_action_slot`, `lgs_deparse_pack_low` and `_pack_high`, 25% for
-`lgs_deparse_ipv4` and `lgs_xbar_slice`, 22% for `lgs_stage_out` and 16% for
-`lgs_parse_ctx` and `lgs_deparse_build`, each from the perimeter that pin
-placement asked for at 40%, and raised to 60% for `lgs_port_in`, which is
-mostly RAM macros. The detailed router keeps every worker of one
+(`lgs_xbar_slice`, `lgs_parse_ctx_window`, `_ctx_phv`, `lgs_parse_fetch`,
+`lgs_parse_finish_slice`, `_reorder_slice`, `_arbiter_meta`,
+`_arbiter_slice`, `lgs_deparse_build`, `_csum`, `_ipsum`, `_pack_low`,
+`_pack_high`, `_beat` and `lgs_stage_out_slice`), which holds 1.75 times as
+many pins on the same perimeter. The utilization is lowered to 30% for
+`lgs_deparse_pack_low` and `_pack_high`, 25% for `lgs_deparse_ipv4` and
+`lgs_xbar_slice` and 16% for `lgs_deparse_build`, each from the perimeter
+that pin placement asked for at 40%, and raised to 60% for `lgs_port_in`,
+which is mostly RAM macros. Detailed placement of `lgs_cntmtr` searches up
+to 200 um for a legal site, because three tie cells of RAM macro inputs were
+left under the macros' halo beyond the default distance of about 27 um. The detailed router keeps every worker of one
 checkerboard colour in memory until the colour ends, so its memory grows with
 the die area: `lgs_port_in`, mostly RAM macros, held 10.2 GB at 40% and
 8.85 GB at 60%. The hold repair of `lgs_port_in` takes a 15 ps margin and may
@@ -469,23 +481,29 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Twenty-two of the 42 leaves finished layout and met every target on RTL
-that is this landing's for those leaves, and the netlists of twenty-one of them
-left reset with known outputs in Icarus. The others were not run or did not
+Thirty-two of the 46 leaves finished layout and met every target on RTL that is
+this landing's for those leaves, and the netlists of thirty of them left
+reset with known outputs in Icarus. The others were not run or did not
 finish, so `make pnr` has not passed on this RTL and release 1.0 is not
 declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
 `lgs_deparse_ipv4` were laid out on revision 51674c0, whose RTL of these
 leaves this landing leaves unchanged (they do not take the commit record,
 whose new bit is the only change to the files they compile), each leaf whose
 row names a revision on that revision, and the others on 7650433, whose RTL
-of those leaves is this landing's. Figures from `syn/layout_report.py`, reset
-check from `dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
+of those leaves is this landing's. The parser and stage packages have since
+gained the constants and types of the new slices, which the earlier leaves
+do not use. The leaves cut into slices (the context's control, window and
+PHV leaves, the finish unit's offer and result slices, the reorder store
+slice, the output arbiter's metadata and slices, the stage output slice)
+ran on the RTL of this landing, `lgs_parse_fetch` on 20e3bc9, whose fetch
+leaf is this landing's. Figures from `syn/layout_report.py`, reset check
+from `dv/gl/reset_check.py`. Detailed routing of `lgs_deparse_l4` and
 `lgs_deparse_gap` converged in five and four passes, from 5,574 and 3,608
 violations after the first, and of `lgs_port_in` in five from 4,461. The
 first runs of `lgs_deparse_cfg` and `_build` were killed by the kernel's
 out-of-memory killer in detailed routing (8.1 and 7.7 GB) while other runs
 shared the machine, and their second runs went on from global routing, so
-their times count from there.
+their times count from there, as does the stage output slice's.
 
 | Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
 |---|---|---|---|---|---|---|---|---|---|
@@ -503,7 +521,7 @@ their times count from there.
 | `lgs_deparse_cfg` | full size | 30,256 | 3,759 | 0.48 | +348.1 / 0 | +36.6 | 0 | 29,000 of 29,000 | met, 1,797 s and 8.93 GB from global routing |
 | `lgs_deparse_build` | full size, 16% utilization, pins on M4 to M7 | 19,245 | 2,644 | 0.20 | +30.6 / 0 | +21.7 | 0 | 19,864 of 19,864 | met, 1,472 s and 9.90 GB from global routing |
 | `lgs_deparse_ipsum` | full size, pins on M4 to M7 | 25,046 | 4,220 | 0.43 | +380.3 / 0 | +23.3 | 0 | 25,652 of 25,652 | met, 2,903 s and 11.0 GB |
-| `lgs_deparse_beat` | full size, pins on M4 to M7, 3733b03 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 4,669 s and 6.91 GB with two router threads, the same figures as the earlier run (3,296 s, 8.32 GB); the reset check fails (see below) |
+| `lgs_deparse_beat` | full size, pins on M4 to M7, 3733b03 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 4,669 s and 6.91 GB with two router threads, the same figures as the earlier run (3,296 s, 8.32 GB); this netlist was not kept, and the reset check passed on the synthesized netlist (see below) |
 | `lgs_xbar_slice` | full size, 25% utilization, pins on M4 to M7, 3733b03 | | | | | | | | stopped in global routing in the second attempt: the congestion reports after 5, 10 and 15 extra iterations each listed 20,000 congested cells (the report's limit) with a total overflow of 199,226, 207,706 and 189,917, so the overflow did not fall; the first attempt, at 40%, left overflow after 29 extra iterations |
 | `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
 | `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
@@ -519,95 +537,155 @@ their times count from there.
 | `lgs_exact` | depth 256, 40% utilization, 3733b03 | | | | | | | | killed by the kernel's out-of-memory killer in the first pass of detailed routing at 17.1 GB, 21 minutes into the pass and 4,895 s into the run, beside another layout and the per-landing checks |
 | `lgs_parse_dispatch` | full size, 0262aa9 | 6,021 | 694 | 0.46 | +201.2 / 0 | +28.5 | 0 | 6,185 of 6,185 | met, 522 s and 2.36 GB with two router threads |
 | `lgs_parse_region` | full size, 0262aa9 | 12,804 | 1,498 | 0.45 | +196.2 / 0 | +31.5 | 0 | 14,221 of 14,221 | met, 950 s and 4.06 GB with two router threads |
-The other leaves of `LEAVES` were not laid out on this RTL. The layouts ran
-with two router threads each (`NUM_CORES=2`), at most two large ones side by
-side, because the router's memory grows with its thread count and the die.
+The other leaves of `LEAVES` (`lgs_parse_key`, `_hit`, `_window`, `_place`,
+`_store`, `_csum`, `lgs_action_copy` and `lgs_deparse_pack_low`) were not
+laid out on this RTL. The layouts ran with one or two router threads each,
+at most two large ones side by side, because the router's memory grows with
+its thread count and the die. The detailed router of this flow version
+needed 7 to 11 GB for the leaves of 20,000 to 30,000 cells here, so no more
+than two such layouts can run beside each other on this machine.
 `lgs_exact` at depth 256 reached 17.1 GB within 21 minutes of detailed
 routing, beside `lgs_deparse_beat` and the per-landing checks, and was killed
 by the kernel. The second attempt at `lgs_xbar_slice`, at 25% utilization,
 showed no fall of the global-route overflow over 15 extra iterations, so
-neither 40% nor 25% utilization routes it, and a cut that keeps the
-crossbar's wide input inside a larger leaf is the remaining choice. The parser's
-finish, reorder and output leaves were not laid out:
-`lgs_parse_finish` takes the results of its engine's eight contexts and
-`lgs_parse_reorder` those of the eight engines (about 30,000 input pins
-each), and `lgs_parse_arbiter` the read data of the four stores, so each is
-set by its pins and is a poor cut, like the action slot before it was grouped
-into `lgs_action_group`. The grouped action leaf still did not route at 40%
-utilization with pins on M4 to M7 (51,705 violations at 90% of the first
-pass), the second attempt at the action unit's leaf after the slot alone ran
-out of memory. The detailed router of this flow version needed 7 to 11 GB for the leaves
-of 20,000 to 30,000 cells here, so no more than two layouts can run beside
-each other on this machine. `lgs_deparse_lane` holds its own RAMs around the
-black box of `lgs_deparse_beat`, whose boundary model the layout target does
-not make, so it is not a leaf of `make pnr`.
+neither 40% nor 25% utilization routes it. Its die is set by wiring, not by
+its pins: every key byte selects from all 448 PHV bytes, so a narrower slice
+takes the same input bus and a cut that keeps the crossbar's wide input
+inside a larger leaf is the remaining choice. The grouped action leaf did
+not route at 40% utilization with pins on M4 to M7 (51,705 violations at
+90% of the first pass), the second attempt at the action unit's leaf after
+the slot alone ran out of memory. `lgs_cntmtr` failed in placement twice,
+each time on cells that legalization could not move out of the RAM macros'
+halo.
+
+Leaves whose die was set by their pins (thousands of pins on a few thousand
+cells) were cut into identical narrow slices, each a leaf of its own with
+the same ports and cycle behaviour for the unit as a whole: the parser
+context store into a control leaf, two window byte-lane slices and 14 PHV
+byte slices, the finish register into an offer leaf and 55 result slices of
+69 bits, each reorder store into 30 slices of 128 bits with their two RAM
+macros, the output arbiter into a metadata leaf and 28 PHV slices, and the
+stage output register into four slices of 16 containers of each class. A
+narrow slice keeps the ratio of pins to cells, while the positions grow only
+with the square root of the cells, so each slice fits its pins. Each re-cut
+was proved equivalent to the single leaf with Yosys (`equiv_make`,
+`equiv_simple` and `equiv_induct` over the flattened units, every
+equivalence point proven), and each proof failed on a copy with one bit
+changed. The reorder store was proved with its RAM wrapper as a black box on
+both sides, so that 30 wrappers of 128 bits behave as one of 3,795 bits
+rests on the wrapper's code, which treats every bit alike, and was not
+proved. `lgs_deparse_lane` holds its own RAMs around the black box of
+`lgs_deparse_beat`, whose boundary model the layout target does not make, so
+it is not a leaf of `make pnr`.
 
 The reset check takes, per leaf, the data outputs that a valid qualifies,
-each with the valid and a reason (`QUALIFIED` in `dv/gl/reset_check.py`). A
-valid of the leaf itself is checked as a control output and its data while
-it is high. A valid of the parent is looked up in the parent's RTL and the
-data bits are counted, not checked. A leaf left with no checked output fails,
-because its check could not fail, and so do a netlist port that the header
-and its declarations disagree on, a cell connection the parser does not read
-and a net without a driver, which would otherwise excuse the outputs behind
-it. `data_o` of `lgs_deparse_beat` is listed, qualified by `tx_tvalid_o` of
-`lgs_deparse_lane` from the lane's own reset flop, and it is the leaf's only
-output, so the check fails on its netlist with nothing to check (the earlier
-check, which took it for a control output, failed with 1,085 unknown of
-1,100 samples). With these rules the check passed on the netlists laid out on
-this machine: `lgs_ctrl_host` (6 control outputs, 32 bits fed by unreset
-state or RAM data), `lgs_deparse_emit` (1 output known after a flush, 256
-such bits), `lgs_ctrl_engine` (3 control outputs, 688 such bits),
-`lgs_parse_order` (4 control outputs, 283 such bits),
-`lgs_deparse_pack_high` (1 control output, 2,050 such bits),
-`lgs_parse_dispatch` (2 control outputs and 8 set by reset alone),
-`lgs_parse_step` (1 control output and 5 set by reset alone) and
-`lgs_parse_region` (1 control output, 16 such bits). The earlier version of
-the check passed on the netlists of thirteen other leaves, laid out on other
-machines and not kept (`lgs_deparse_ipsum`, `_cfg`, `_build`, `_csum`,
-`_gap`, `_l4`, `_region`, `_ipv4`, `lgs_parse_run`, `lgs_parse_policy`,
-`lgs_tcam`, `lgs_port_in` and `lgs_xbar_crc`), and on the synthesized
-netlists of `lgs_action_copy`, `lgs_action_slot`, `lgs_deparse_build`,
-`_cfg`, `_emit`, `lgs_stage_out`, `lgs_tcam` (128 entries) and
-`lgs_xbar_slice`. The check covers the control outputs by name and every
-other output bit whose fan-in, traced back through flops, holds only flops
-with reset, inputs and constants; bits fed by unreset state or RAM data are
-counted, not checked.
+each with the valid, the parent outputs that carry it and a reason
+(`QUALIFIED` and `STORAGE` in `dv/gl/reset_check.py`), and every row is
+checked against the RTL, so a stale row fails. A valid of the leaf itself
+is checked as a control output and its data while it is high. Control
+outputs must be known from the first cycle after reset, and every other
+output bit whose fan-in, traced back through flops, holds only flops with
+reset, inputs and constants must be known after a flush. A leaf left with no
+checked output fails, because its check could not fail, and so do a netlist
+port that the header and its declarations disagree on, a cell connection the
+parser does not read and a net without a driver.
+
+Data qualified by a valid of the parent is checked in one of two ways. For
+`data_o` of `lgs_deparse_beat` the parent's RTL (`lgs_deparse_lane`) is
+elaborated twice by Yosys, once with the leaf as a black box that takes the
+netlist and once whole, and both run side by side in Icarus on a stimulus of
+lane entries built as `lgs_deparse_build` builds them. The valid must be
+known from the first cycle of reset and equal the RTL's, and while it is
+high the carried outputs must be known and equal the RTL's, every carried
+bit seen at both values. Storage leaves without a reset (`STORAGE`) run
+beside their own RTL from unknown state on one stimulus, each output equal
+to the RTL's in all four states in every cycle after reset, a data bit
+unknown only while the RTL's has never been known, and every data bit seen
+at both values, so every word must be written. In both ways the stimulus
+first runs on the RTL in Verilator with its assertions, and a stimulus that
+breaks one fails the check. Each rule failed on copies of netlists with a
+data flop's input tied to x, with the inputs of two data flops swapped and
+with a write enable inverted, and on a copy of the lane's RTL without the
+reset of its valid.
+
+The check passed on the netlists laid out on this RTL on this machine:
+`lgs_parse_fetch` (4 outputs after a flush, 100 bits fed by unreset state or
+RAM data), `lgs_parse_ctx_ctrl` (2 control outputs, 64 bits of
+`hdr_valid_o` against the RTL), `_ctx_window` (1,024 bits of `window_o`
+against the RTL), `_ctx_phv` (256 bits), `lgs_parse_finish_offer` (3
+outputs after a flush), `_finish_slice` (69 bits), `_arbiter_meta` (1
+control output), `_arbiter_slice` (1 output after a flush) and
+`lgs_stage_out_slice` (896 bits), each storage leaf with no sample differing
+from its RTL in 1,100 cycles. It fails on `lgs_parse_reorder_slice`, whose
+only output is the read data of its RAM macros (1,085 unknown samples),
+which `out_valid_o` of `lgs_parse_order`, a sibling leaf, qualifies, and no
+row form names a valid outside the parent. On the synthesized netlist of
+`lgs_deparse_beat` (20e3bc9), 85 entries went in over 1,100 cycles,
+`tx_tvalid_o` was high in 1,074 of them and all 256 bits of `data_o`
+reached `tx_tdata_o` with no unknown or differing sample, and the laid-out
+netlist of that leaf was not kept. The check also passed on the laid-out
+netlists of `lgs_ctrl_host`, `lgs_deparse_emit`, `lgs_ctrl_engine`,
+`lgs_parse_order`, `lgs_deparse_pack_high`, `lgs_parse_dispatch`,
+`lgs_parse_step` and `lgs_parse_region` with the rules before the storage
+and parent runs, which do not concern those leaves, and an earlier version
+passed on thirteen other leaves, laid out on other machines and not kept
+(`lgs_deparse_ipsum`, `_cfg`, `_build`, `_csum`, `_gap`, `_l4`, `_region`,
+`_ipv4`, `lgs_parse_run`, `lgs_parse_policy`, `lgs_tcam`, `lgs_port_in` and
+`lgs_xbar_crc`). Two weaknesses of the leaf-alone rules remain: a removed
+reset of a pipeline flop that is known again by the first sample passes (the
+valids of `lgs_parse_order`), and `fetch_req_o` of the fetch leaf is not
+taken as a control output by name.
 
 The top-level check (`dv/gl/top_check.py`) runs `tb_e2e.ecmp_program` (300
 packets) on the two-stage build with every given netlist that an instance
 takes in place of its RTL. It fails on a netlist that no instance takes,
 on ports that differ from the RTL's in name or width, on a header parameter
 it does not read and on a second netlist of one leaf, and it lists the
-netlists left out with their reason. On this RTL it passed with the
+netlists left out with their reason. On the RTL before the cuts into slices,
+whose RTL of those leaves is this landing's, it passed with the
 laid-out netlists of `lgs_deparse_emit` and `lgs_parse_order`, and again with
 those and `lgs_deparse_pack_high`, with `lgs_ctrl_host` and
 `lgs_ctrl_engine` left out because they were laid out at the eight-stage
-parameters. A further run that added the netlists of
-`lgs_ctrl_host`, `lgs_ctrl_engine` and `lgs_deparse_beat` was not completed. On earlier RTL it passed with the netlists of
+parameters. On this landing's RTL it passed in 615 s with the laid-out
+netlists of `lgs_parse_fetch`, `lgs_parse_ctx_ctrl` (64 instances),
+`lgs_parse_finish_offer` (8), `lgs_parse_reorder_slice` (120),
+`lgs_parse_arbiter_meta`, `lgs_parse_arbiter_slice` (28) and
+`lgs_stage_out_slice` (8). Three runs that also took the netlists of
+`lgs_parse_ctx_window`, `_ctx_phv` and `_finish_slice` (128, 896 and 440
+instances) were killed by the kernel's out-of-memory killer while Verilator
+elaborated the top, at 13.8, 12.9 and 15.2 GB, so those three netlists have
+not run at the top level. On earlier RTL it passed with the netlists of
 `lgs_port_in` (all four ports) and `lgs_xbar_crc`, and in a second run with
 those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: twenty-two of the 42
+- Release 1.0 is not declared. `make pnr` has not passed: 32 of the 46
   leaves finished layout and met every target (see Layout), and the others
-  were not run on this RTL or did not finish. `lgs_xbar_slice` left
-  global-route overflow in both attempts (40% and 25% utilization),
-  `lgs_action_group` did not route in its first pass at 40% utilization
-  (51,705 violations) after the slot leaf it replaces was killed by the
-  out-of-memory killer at 16 GB, `lgs_salu` at depth 256 was killed at
-  9.4 GB, and `lgs_stage_out` was stopped with 20,449 violations. The
-  parser's finish, store and output leaves are set by their pins (about
-  30,000 input pins for the finish and store leaves) and were not laid out.
-  A full `make pnr` on this machine takes many hours, with at most two
-  layouts side by side. The reset check fails on `lgs_deparse_beat`, whose
-  only output is data qualified by its parent's valid, so the leaf holds
-  nothing the check can test. The top-level gate-level check took the
-  netlists of three laid-out leaves on this RTL (see Layout).
-- `make synth` was not run for `lgs_top` on this RTL, and the rows of
-  `lgs_salu`, `lgs_action` and `lgs_stage` are from their RTL before the
-  operation slots were grouped and the stateful array number became a port.
+  were not run on this RTL or did not finish. Misses after two attempts:
+  `lgs_xbar_slice` left global-route overflow (40% and 25% utilization),
+  the action unit's leaf did not finish (the slot alone killed by the
+  out-of-memory killer at 16 GB, then `lgs_action_group` stopped with 51,705
+  violations at 90% of the first pass of detailed routing), and
+  `lgs_cntmtr` failed in detailed placement and then in clock tree synthesis,
+  each time on cells left under the RAM macros' halo. `lgs_exact` (depth
+  256, killed at 17.1 GB), `lgs_salu` (depth 256, killed at 9.4 GB) and
+  `lgs_parse_extract` (stopped at 8.6 GB for memory) have had one attempt, and
+  `lgs_parse_key`, `_hit`, `_window`, `_place`, `_store`, `_csum`,
+  `lgs_action_copy` and `lgs_deparse_pack_low` none on this RTL. The key,
+  hit and window leaves take about 18,000 to 28,000 port bits each and are
+  set by their pins, like the leaves that have been cut into slices. A full
+  `make pnr` on this machine takes many hours, with at most two large
+  layouts side by side. The reset check fails on `lgs_parse_reorder_slice`,
+  whose RAM read data is qualified by a sibling leaf's valid, and has not run
+  on a laid-out netlist of `lgs_deparse_beat`. The top-level gate-level check
+  took the netlists of seven of the ten leaves laid out on this RTL on this machine,
+  and ran out of memory with all ten (see Layout).
+- The own logic of the parents is in no leaf of `make pnr`: `lgs_action`
+  holds 162,338 cells of its own, `lgs_deparse_lane` 36,708 beside its RAMs,
+  `lgs_action_mem` 36,365, `lgs_stage` 12,672, `lgs_xbar_hash` 4,594,
+  `lgs_parse_engine` 2,082 and `lgs_stage_out` 768 (its metadata register),
+  so the layouts do not yet cover the whole block.
 - The RAM wrapper maps each reorder store onto 60 `fakeram7_128x64` macros,
   the smallest tiling by macro area (20,640 against 22,755 um2), where the
   architecture's memory table has 15 `fakeram7_64x256`.
@@ -651,15 +729,24 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   2,134 of 3,200 frames took 201 to 218 cycles. The latency target is stated
   for steady traffic (design review DR17 and DR22).
 - A port of frames of 16 steps or more is held by its context share (32 of
-  the 64 contexts at reset) and its step share alone. Its rate with the other
-  ports idle was not measured on this RTL.
+  the 64 contexts at reset) and its step share alone. With the other ports
+  idle it kept its 100GbE line rate at 16 and 32 steps
+  (`tb_targets.long_frames_alone`), with 24.8 of its 32 contexts held on
+  average at 32 steps, and with the share lowered to 24 the same case fell
+  behind (0.2162 against 0.2170 frames per cycle), so the reset share leaves
+  little margin at 32 steps. Such frames take 214 to 289 cycles from EOP to
+  the first egress beat, outside the 200-cycle limit, which holds for frames
+  of at most eight steps.
 - The window fetch bound of the port buffer (a window of four words within 13
   cycles of its first request) is met at the top level by
-  `tb_targets.latency_bank_wait`, but that case, with good frames only, also
-  passes without the bound's fix; the wait that the fix removes (short bad
-  frames rewound back to back while the egress lane reads) is exercised by
-  the port unit test only. At the bound, the fetch could add up to 9 cycles
-  to the 194 of the latency budget.
+  `tb_targets.latency_rewind_wait`, which rewinds two-beat bad frames back to
+  back into the bank that the egress lane reads every other cycle. On a copy
+  of the RTL without the bound's fix that case fails (probes parse for up to
+  110 cycles and frames of the other lanes take up to 399), while
+  `latency_bank_wait` passes, so only the first shows the fix. No mutant row
+  holds this, because the fix spans two files, and the case is in
+  `make targets` only. At the bound, the fetch could add up to 9 cycles to the
+  194 of the latency budget.
 - The hitless insertion proof (`exact_hitless` of `make formal`) takes as
   given that the path search hands the write phase a legal path (distinct and
   linked slots, entries as read, the key's next slot one of its own); only
@@ -688,11 +775,6 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   the first new-epoch admission and the response, and near the load edges the
   model accepts a range of ECC counts for it. No test of `tb_errors` queues a
   commit, and each of them compares the counts exactly.
-- A packet read of an action word in the write-back cycle of a scrub
-  correction of the same word, which the stage format document states reads
-  the stored word and reports its error again, has not been met by a test.
-  The read one cycle earlier is met in
-  `tb_errors.action_copies_during_commit`.
 - Coverage builds compile a copy of cocotb's Verilator main that writes the
   coverage data before the final blocks run, because the final block of the
   separately verilated stage frees its model; the build stops if cocotb's
@@ -702,7 +784,8 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   frames to update the state of their flow, and only dropped and punted
   frames to leave it unchanged.
 - The gate-level reset check does not check output bits fed by unreset state
-  or RAM data, and Icarus runs it without delays.
+  or RAM data, except the storage leaves' outputs and the beat leaf's data,
+  which are compared with the RTL, and Icarus runs it without delays.
 - At twelve stages the EOP-to-first-beat latency is 239 to 242 cycles; the
   200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
@@ -715,9 +798,9 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
 - The area goals of the architecture were missed after two attempts, with the
   best figures from an earlier RTL: `lgs_action` 630,173 cells against
   500,000, the parse engine 219,963 against 120,000, `lgs_stage` 1,225,993
-  against 1,100,000. The parse engine is 448,678 cells on this RTL (eight
-  contexts per engine and the finish leaf), and `lgs_action` 631,457 and
-  `lgs_stage` 1,250,477 on 7650433 (`make synth`).
+  against 1,100,000. On this RTL the parse engine is 458,873 cells (eight
+  contexts per engine, the finish unit and the slices of both), `lgs_action`
+  629,993 and `lgs_stage` 1,251,105 (`make synth`).
 - The four deparser lanes differ only in their `LANE` parameter, which the
   parent's black box of `lgs_deparse_lane` does not tell apart. The outer
   instance of the checksum step keeps three register stages of a record that
