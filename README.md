@@ -523,24 +523,36 @@ their times count from there, as does the stage output slice's.
 | `lgs_deparse_ipsum` | full size, pins on M4 to M7 | 25,046 | 4,220 | 0.43 | +380.3 / 0 | +23.3 | 0 | 25,652 of 25,652 | met, 2,903 s and 11.0 GB |
 | `lgs_deparse_beat` | full size, pins on M4 to M7, 3733b03 | 22,853 | 2,218 | 0.46 | +146.9 / 0 | +50.0 | 0 | 26,471 of 26,471 | met, 4,669 s and 6.91 GB with two router threads, the same figures as the earlier run (3,296 s, 8.32 GB); this netlist was not kept, and the reset check passed on the synthesized netlist (see below) |
 | `lgs_xbar_slice` | full size, 25% utilization, pins on M4 to M7, 3733b03 | | | | | | | | stopped in global routing in the second attempt: the congestion reports after 5, 10 and 15 extra iterations each listed 20,000 congested cells (the report's limit) with a total overflow of 199,226, 207,706 and 189,917, so the overflow did not fall; the first attempt, at 40%, left overflow after 29 extra iterations |
-| `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; now set to 16% with pins on M4 to M7 |
-| `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first) |
+| `lgs_parse_ctx` | full size, 40% utilization, pins on M4 and M5 | | | | | | | | stopped in pin placement: 10,550 pins against 3,992 positions; the leaf has since been cut into a control leaf, two window slices and 14 PHV slices |
+| `lgs_action_slot` | full size, 30% utilization, pins on M4 to M7 | | | | | | | | killed by the kernel's out-of-memory killer in detailed routing at 15.98 GB after 1:53 h, with 21 violations left after seven passes (14,504 after the first); the slots have since been grouped four to a leaf |
 | `lgs_salu` | depth 256, 51674c0 | | | | | | | | killed by the kernel's out-of-memory killer in the second pass of detailed routing at 9.4 GB (9,419 violations after the first pass) |
-| `lgs_stage_out` | full size, 22% utilization, pins on M4 to M7 | | | | | | | | stopped in the second pass of detailed routing at 12.5 GB, with 20,449 violations after the first, to leave memory to another layout |
+| `lgs_stage_out` | full size, 22% utilization, pins on M4 to M7 | | | | | | | | stopped in the second pass of detailed routing at 12.5 GB, with 20,449 violations after the first, to leave memory to another layout; the register has since been cut into four slices |
 | `lgs_ctrl_host` | full size, 8d7bd49 | 29,504 | 3,878 | 0.43 | +527.6 / 0 | +35.0 | 0 | 28,571 of 28,571 | met, 3,204 s and 8.88 GB with two router threads |
 | `lgs_deparse_emit` | full size, 8d7bd49 | 39,565 | 4,208 | 0.41 | +248.4 / 0 | +44.2 | 0 | 41,170 of 41,170 | met, 6,827 s and 11.7 GB with two router threads |
 | `lgs_ctrl_engine` | full size, 04e2331 | 31,271 | 4,242 | 0.42 | +521.0 / 0 | +35.2 | 0 | 29,898 of 29,898 | met, 3,787 s and 9.63 GB with two router threads |
 | `lgs_parse_order` | full size, 4ab15fe | 6,064 | 785 | 0.45 | +423.8 / 0 | +35.9 | 0 | 5,986 of 5,986 | met, 1,005 s and 3.67 GB |
-| `lgs_parse_fetch` | full size, 40% utilization, pins on M4 and M5, 4ab15fe | | | | | | | | stopped in pin placement: 4,246 pins against 4,004 positions; not run again with pins on M4 to M7 |
+| `lgs_parse_fetch` | full size, pins on M4 to M7, 20e3bc9 | 26,284 | 3,603 | 0.40 | +131.9 / 0 | +24.2 | 0 | 26,921 of 26,921 | met, 6,098 s and 8.58 GB with two router threads (the first attempt, with pins on M4 and M5, stopped in pin placement with 4,246 pins against 4,004 positions) |
 | `lgs_action_group` | full size, 40% utilization, pins on M4 to M7, 04e2331 | | 4,442 | 0.40 | | | | | stopped in the first pass of detailed routing at 12.7 GB, with 51,705 violations at 90% of the pass, to keep the machine out of memory |
 | `lgs_deparse_pack_high` | full size, 30% utilization, pins on M4 to M7, 3733b03 | 27,114 | 2,990 | 0.35 | +624.5 / 0 | +32.1 | 0 | 29,126 of 29,126 | met, 7,816 s and 8.46 GB with two router threads |
 | `lgs_exact` | depth 256, 40% utilization, 3733b03 | | | | | | | | killed by the kernel's out-of-memory killer in the first pass of detailed routing at 17.1 GB, 21 minutes into the pass and 4,895 s into the run, beside another layout and the per-landing checks |
 | `lgs_parse_dispatch` | full size, 0262aa9 | 6,021 | 694 | 0.46 | +201.2 / 0 | +28.5 | 0 | 6,185 of 6,185 | met, 522 s and 2.36 GB with two router threads |
 | `lgs_parse_region` | full size, 0262aa9 | 12,804 | 1,498 | 0.45 | +196.2 / 0 | +31.5 | 0 | 14,221 of 14,221 | met, 950 s and 4.06 GB with two router threads |
+| `lgs_parse_ctx_ctrl` | full size, 6e3e1ea | 1,724 | 199 | 0.52 | +905.6 / 0 | +37.3 | 0 | 1,737 of 1,737 | met, 298 s and 1.17 GB with one router thread |
+| `lgs_parse_ctx_window` | full size, pins on M4 to M7, 6e3e1ea | 4,889 | 700 | 0.48 | +584.3 / 0 | +51.5 | 0 | 4,745 of 4,745 | met, 2,018 s and 2.92 GB with one router thread (1,284 pins against 2,824 positions) |
+| `lgs_parse_ctx_phv` | full size, pins on M4 to M7, 6e3e1ea | 1,812 | 238 | 0.48 | +787.0 / 0 | +50.6 | 0 | 1,926 of 1,926 | met, 308 s and 1.18 GB with one router thread |
+| `lgs_parse_finish_offer` | full size, 2e85880 | 532 | 58 | 0.49 | +624.8 / 0 | +31.1 | 0 | 541 of 541 | met, 183 s and 0.97 GB with one router thread |
+| `lgs_parse_finish_slice` | full size, pins on M4 to M7, 2e85880 | 1,319 | 134 | 0.62 | +851.9 / 0 | +59.2 | 0 | 1,765 of 1,765 | met, 274 s and 0.99 GB with one router thread |
+| `lgs_parse_reorder_slice` | full size, pins on M4 to M7, 2e85880 | 3,135 | 978 | 0.45 | +620.0 / 0 | +13.0 | 0 | 3,913 of 3,913 | met, 752 s and 4.34 GB with one router thread; the reset check fails (see below) |
+| `lgs_parse_arbiter_meta` | full size, pins on M4 to M7, 2e85880 | 2,779 | 288 | 0.60 | +675.4 / 0 | +49.6 | 0 | 3,489 of 3,489 | met, 646 s and 3.47 GB with one router thread |
+| `lgs_parse_arbiter_slice` | full size, pins on M4 to M7, 2e85880 | 1,852 | 183 | 0.62 | +628.6 / 0 | +53.2 | 0 | 2,357 of 2,357 | met, 696 s and 3.15 GB with one router thread |
+| `lgs_stage_out_slice` | full size, pins on M4 to M7, 7e3c4eb | 7,335 | 916 | 0.46 | +530.7 / 0 | +56.5 | 0 | 7,996 of 7,996 | met, 2,037 s and 2.53 GB with one router thread from global routing, after the first run was stopped for memory at 70% of the first pass of detailed routing (2,021 pins against 3,296 positions) |
+| `lgs_parse_extract` | full size, 20e3bc9 | 36,945 | 3,560 | 0.41 | -25.9 / -236.1 | +22.0 | 0 | 38,001 of 38,001 | missed setup at WC: the worst path runs from `step_i` (333 ps input delay) through the byte shifter to the `apply_d` register; the first run was stopped at 80% of the first pass of detailed routing (9,038 violations, 8.6 GB) to leave memory to the unit tests and proofs, and the second went on from its global route with six router threads (1,396 s, 11.8 GB, seven passes); the reset check passed |
+| `lgs_cntmtr` | full size, 20e3bc9 | | | | | | | | detailed placement failed on three tie cells of RAM macro inputs under the macros' halo; the second attempt, from the same global placement with a search of up to 200 um, passed detailed placement and failed in clock tree synthesis, whose legalization left four clock buffers and one wire buffer without a site |
 The other leaves of `LEAVES` (`lgs_parse_key`, `_hit`, `_window`, `_place`,
 `_store`, `_csum`, `lgs_action_copy` and `lgs_deparse_pack_low`) were not
-laid out on this RTL. The layouts ran with one or two router threads each,
-at most two large ones side by side, because the router's memory grows with
+laid out on this RTL. The layouts ran with one or two router threads each
+(the end of `lgs_parse_extract` with six, on an idle machine), at most two
+large ones side by side, because the router's memory grows with
 its thread count and the die. The detailed router of this flow version
 needed 7 to 11 GB for the leaves of 20,000 to 30,000 cells here, so no more
 than two such layouts can run beside each other on this machine.
@@ -670,7 +682,8 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   `lgs_cntmtr` failed in detailed placement and then in clock tree synthesis,
   each time on cells left under the RAM macros' halo. `lgs_exact` (depth
   256, killed at 17.1 GB), `lgs_salu` (depth 256, killed at 9.4 GB) and
-  `lgs_parse_extract` (stopped at 8.6 GB for memory) have had one attempt, and
+  `lgs_parse_extract` (routed with no violation but 25.9 ps short of setup at
+  WC, after a first run stopped for memory) have had one attempt, and
   `lgs_parse_key`, `_hit`, `_window`, `_place`, `_store`, `_csum`,
   `lgs_action_copy` and `lgs_deparse_pack_low` none on this RTL. The key,
   hit and window leaves take about 18,000 to 28,000 port bits each and are
