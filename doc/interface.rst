@@ -285,6 +285,10 @@ Bit  Field              Access  Meaning
 3    ``ENGINE_BUSY``    RO      the command engine is executing a descriptor
 ===  =================  ======  ==============================================
 
+``STATUS.CMD_OVF`` and ``IRQ_STATUS.CMD_OVF`` are separate bits, and a write
+of one clears only the bit written. ``ENGINE_BUSY`` is clear while the next
+descriptor waits for room in the response FIFO.
+
 ``EPOCH`` bits [15:0] hold the epoch number of newly admitted packets. It is
 zero after reset and is incremented by each commit, wrapping from 65,535 to 0.
 Bit 0 of the epoch number is the configuration bank that new packets use.
@@ -737,6 +741,10 @@ slot and wraps from 16,383 to 0. Control slots of commands have priority over
 scrub slots, so a scrub slot can be delayed, and at most one scrub slot waits
 at a time. Writing ``SCRUB_INTERVAL`` restarts the interval count. The
 scrubber is off after reset.
+
+Each scrub slot takes the place of one frame at the parser output, so the
+scrubber uses 1/``SCRUB_INTERVAL`` of the pipeline's slots, and an interval of 1
+stops every frame.
 
 Interrupt
 ---------

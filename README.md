@@ -241,7 +241,7 @@ twelve-stage builds and the insert row were not run again on 312f0e0.
 | the same at a frame every four cycles on every port (1.0 frames per cycle) | as above | 187 of 6,000 eight-step frames over 200 cycles, at most 207; loss 142.5 slots against 283 | `make targets` (`line_rate_sparse_budget`), 312f0e0, fails |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 175 to 185 cycles (median 178); the 307 frames fetched while their port wrote one jumbo and sent another, 175 to 183 | `make targets` (`latency_bank_wait`), 312f0e0 |
 | window fetches beside two-beat bad frames rewound back to back into the bank that the egress lane reads every other cycle, 8 stages | a window of four words within 13 cycles of its first request, at most 200 cycles | every probe frame at the parser output within 35 cycles of admission (at most 59 allowed), frames the lane does not hold 179 to 187 cycles and lanes 1 to 3 175 to 190; 1,115 bad-FCS frames and 357 runts each counted once | `make targets` (`latency_rewind_wait`), bb04924 |
-| one port alone at its 100GbE line rate with frames of 16 and of 32 parse steps, 8 stages | no loss (the port's context share and step share allow 0.283 and 0.233 frames per cycle) | 0.248 frames per cycle at 16 steps and 0.217 at 32, each the offered rate, no drop, no growth of the lag behind the EOPs; 15.7 and 24.8 of the port's 32 contexts held on average | `make targets` (`long_frames_alone`), bb04924 |
+| one port alone with 64-byte frames of 16 parse steps and 76-byte frames of 32 parse steps, each at the 100GbE line rate, 8 stages | no loss (the port's context share and step share allow 0.283 and 0.233 frames per cycle) | 0.248 frames per cycle at 16 steps and 0.217 at 32, each the offered rate, no drop, no growth of the lag behind the EOPs; 15.7 and 24.8 of the port's 32 contexts held on average | `make targets` (`long_frames_alone`), bb04924 |
 | frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost, every frame parsed with the configuration of its epoch | admission paused 31 cycles against a longest parse in flight of 32, every old-epoch frame admitted before every new-epoch one, 2,035 frames carrying the marks of the new parse configuration, 3,200 of 3,200 frames out, 178 to 218 cycles of latency (2,134 over 200, design review DR22) | `make targets` (`latency_commit`), 312f0e0 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 
