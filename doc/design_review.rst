@@ -423,7 +423,10 @@ parsed was reviewed with the requirements and the changed plan only.
        round-robin order and one scrub slot add 5 cycles, 201 in all.
      - low
      - The arbiter decides each release one cycle ahead of the store read, so
-       a write waits at most one cycle, and the budget carries 10 cycles for
-       the store write, the release wait and the hand-off, 200 in all.
+       a write waits at most one cycle. The budget of the parser format
+       carries the store write (2 cycles), its wait behind a release (1), the
+       release wait (4) and the hand-off to ``slot_o`` (6). The input port's
+       descriptor bypass and the direct start of an idle lane later took
+       5 cycles off the fixed path, and the bounds now total 204 cycles.
      - top level ``tb_targets.latency_eight_step_three_ports`` at eight
        stages; proof ``parse_order`` of ``make formal``

@@ -183,20 +183,24 @@ contiguous from byte 0. A lane holds one frame per credit, so its entry and
 header row memories have 64 rows in a build of up to eight stages and 128 rows
 above. A lane whose ``tx_tready_i`` is low stops only its own frames.
 
-A lane starts a frame once its header row has been read and the first three
-32-byte halves of its payload (or the whole payload, if shorter) have arrived
-from the port buffer. Within the refusal bound of the port buffer (see `Port
-buffer reads`_) the reads that follow keep pace with the stream, so a frame has
-no idle cycle inside it unless ``tx_tready_i`` is low. A header row is held
-until the third cycle after its write, which is late enough for the payload
-reads of an idle lane to deliver their start even after the longest refusals.
-The latency of an idle lane is therefore fixed, whatever the buffer banks of the
-frame and the traffic of the window fetch.
+A lane starts a frame once its header row and its stream information are at
+hand and the first three 32-byte halves of its payload (or the whole payload,
+if shorter) have arrived from the port buffer. The payload reads of a frame
+start in the cycle its lane entry arrives when the lane has no earlier entry
+waiting and its reader is free. Within the refusal bound of the port buffer
+(see `Port buffer reads`_) the reads that follow keep pace with the stream, so a
+frame has no idle cycle inside it unless ``tx_tready_i`` is low. A lane that is
+not sending starts a header row in the cycle it is written, without the row
+memory, and the payload reads of that frame have then delivered their start even
+after the longest refusals. The latency of an idle lane is therefore fixed,
+whatever the buffer banks of the frame and the traffic of the window fetch. A
+row that arrives while its lane is still sending, or behind other rows, waits
+in the row memory and starts when the frame before it ends.
 
 =================================================  ========
 Path                                               Cycles
 =================================================  ========
 ``slot_i`` to header row write                     12
-header row read to first egress beat, idle lane    4
-``slot_i`` to first egress beat, idle lane         17
+header row write to first egress beat, idle lane   2
+``slot_i`` to first egress beat, idle lane         14
 =================================================  ========

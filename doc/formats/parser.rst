@@ -546,17 +546,38 @@ the next step. After the output arbiter, the region sums of both checksum
 levels take ``CsumRegionLatency`` cycles and one more cycle adds them to the
 address sums.
 
-The latency budget of the block gives the parser the lines below of the 200
-cycles from accepted EOP to first egress beat, for frames of at most eight
-steps. A frame of at most eight steps must therefore reach ``slot_o`` within
-50 cycles of its pop.
+The latency limit of the block is 200 cycles from the accepted EOP to the first
+egress beat for frames of at most eight steps, at eight stages. The path
+starts in cycle ``E``, in which the ``tlast`` beat is accepted. The input port
+checks the frame in cycle ``E + 1`` and presents its descriptor on ``desc_i``
+in cycle ``E + 2``, from a register that a frame finding its descriptor FIFO
+empty enters directly. The lines below give the fixed part of each step and
+the bound of each wait. A lone eight-step frame of 64 bytes on an idle lane
+takes the fixed lines only, 185 cycles at eight stages.
 
-=======================================================  ======
-Path                                                     Cycles
-=======================================================  ======
-Dispatch and window fetch                                8
-Wait for a step slot                                     8
-Eight parse steps of three cycles                        24
-Store write, release wait and hand-off to stage 0        10
-Total                                                    50
-=======================================================  ======
+=========================================================  ======  =========
+Path, frames of at most eight steps, eight stages          Cycles  Kind
+=========================================================  ======  =========
+Accepted EOP to descriptor on ``desc_i``                   2       fixed
+Descriptor to pop (registered inputs and decision)         2       fixed
+Admission, four ports presenting in one cycle              3       wait
+Window fetch and first key cycle, one word                 4       fixed
+Window word refused by the port buffer                     3       wait
+Wait for a step slot                                       8       wait
+Eight parse steps of three cycles                          24      fixed
+Extract pipeline and context write                         3       fixed
+Offer and store write                                      2       fixed
+Store write behind a release read                          1       wait
+Release wait, four ports and one control slot              4       wait
+Release decision, store read and output arbiter            3       fixed
+Region sums and output register to ``slot_o``              3       fixed
+Eight stages of 16 cycles                                  128     fixed
+``slot_i`` of the deparser to first beat, idle lane        14      fixed
+Total of the bounds                                        204
+=========================================================  ======  =========
+
+The parser's own lines, from the pop to ``slot_o``, are 39 cycles fixed and
+16 of waits. The bounds add up to 204 cycles, 4 more than the limit, so the
+limit is kept only while the waits of one frame do not all reach their
+bounds. A frame of a port also waits for the older frames of its port (see
+`Reorder store and output order`_), which no line of the table covers.

@@ -74,12 +74,15 @@ module lgs_deparse_credit_prop
 
   // header rows written and not yet matched by an entry
   logic [CountW:0] rows_ahead_q;
+  logic            row_prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rows_ahead_q <= '0;
+      row_prev_q   <= 1'b0;
     end else begin
       rows_ahead_q <= rows_ahead_q + (CountW + 1)'(entry_valid_i) - (CountW + 1)'(row_valid_i);
+      row_prev_q   <= row_valid_i;
     end
   end
 
@@ -90,7 +93,7 @@ module lgs_deparse_credit_prop
     if (rst_ni) begin
       assume (!entry_valid_i || u_sva.owed_q < (CountW + 1)'(HDR_ROWS));
       assume (!row_valid_i || rows_ahead_q != '0);
-      assume (!row_valid_i || !u_lane.row_written_q[0]);
+      assume (!row_valid_i || !row_prev_q);
     end
   end
 

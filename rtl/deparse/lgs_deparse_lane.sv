@@ -54,11 +54,16 @@ module lgs_deparse_lane
   logic            [ CountW-1:0] frames_q;
 
   lgs_lane_entry_t               next_entry;
+  lgs_lane_entry_t               take_entry;
   logic                          next_valid_q;
   logic                          entry_read;
+  logic                          entry_write;
   logic                          next_take;
+  logic                          direct_take;
+  logic                          cur_load;
 
   logic                          row_read;
+  logic                          row_write;
   logic            [HdrRowW-1:0] row_rdata;
 
   lgs_ram_1r1w #(
@@ -69,7 +74,7 @@ module lgs_deparse_lane
       .re_i   (entry_read),
       .raddr_i(entry_rd_ptr_q),
       .rdata_o(next_entry),
-      .we_i   (entry_valid_i),
+      .we_i   (entry_write),
       .waddr_i(entry_wr_ptr_q),
       .wdata_i(entry_i)
   );
@@ -79,9 +84,9 @@ module lgs_deparse_lane
       .DEPTH(HDR_ROWS)
   ) u_rows (
       .clk_i  (clk_i),
-      .req_i  (row_valid_i || row_read),
-      .we_i   (row_valid_i),
-      .addr_i (row_valid_i ? row_wr_ptr_q : row_rd_ptr_q),
+      .req_i  (row_write || row_read),
+      .we_i   (row_write),
+      .addr_i (row_write ? row_wr_ptr_q : row_rd_ptr_q),
       .wdata_i(row_i),
       .rdata_o(row_rdata)
   );
@@ -108,8 +113,16 @@ module lgs_deparse_lane
   logic                                       info_pop;
   logic             [$clog2(InfoDepth+1)-1:0] info_count;
 
+  // An entry that finds the entry ram empty and the reader free is taken in the
+  // cycle it arrives, so that the payload reads of an idle lane start early
+  // enough for its header row to be sent as soon as it is written.
   assign cur_free = !cur_valid_q || (cur_left_q == '0) || (cur_left_q == 1 && pay_take);
   assign next_take = next_valid_q && cur_free && !info_full;
+  assign direct_take = entry_valid_i && !next_valid_q && (entry_count_q == '0) && cur_free
+                       && !info_full;
+  assign cur_load = next_take || direct_take;
+  assign take_entry = next_take ? next_entry : entry_i;
+  assign entry_write = entry_valid_i && !direct_take;
   assign entry_read = (entry_count_q != '0) && (!next_valid_q || next_take);
 
   assign pay_req_o  = cur_valid_q && (cur_left_q != '0)
@@ -130,21 +143,21 @@ module lgs_deparse_lane
       read1_q        <= 1'b0;
       read2_q        <= 1'b0;
     end else begin
-      if (entry_valid_i) begin
+      if (entry_write) begin
         entry_wr_ptr_q <= entry_wr_ptr_q + 1'b1;
       end
       if (entry_read) begin
         entry_rd_ptr_q <= entry_rd_ptr_q + 1'b1;
       end
-      entry_count_q <= entry_count_q + CountW'(entry_valid_i) - CountW'(entry_read);
+      entry_count_q <= entry_count_q + CountW'(entry_write) - CountW'(entry_read);
       if (entry_read) begin
         next_valid_q <= 1'b1;
       end else if (next_take) begin
         next_valid_q <= 1'b0;
       end
-      if (next_take) begin
+      if (cur_load) begin
         cur_valid_q <= 1'b1;
-        cur_left_q  <= next_entry.word_count;
+        cur_left_q  <= take_entry.word_count;
       end else if (pay_take) begin
         cur_left_q <= cur_left_q - 1'b1;
       end
@@ -154,11 +167,11 @@ module lgs_deparse_lane
   end
 
   always_ff @(posedge clk_i) begin
-    if (next_take) begin
-      cur_addr_q       <= next_entry.word_first;
+    if (cur_load) begin
+      cur_addr_q       <= take_entry.word_first;
       cur_first_q      <= 1'b1;
-      cur_first_skip_q <= next_entry.first_skip;
-      cur_last_skip_q  <= next_entry.last_skip;
+      cur_first_skip_q <= take_entry.first_skip;
+      cur_last_skip_q  <= take_entry.last_skip;
     end else if (pay_take) begin
       cur_addr_q  <= cur_addr_q + 1'b1;
       cur_first_q <= 1'b0;
@@ -173,8 +186,8 @@ module lgs_deparse_lane
   ) u_info (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (next_take),
-      .wdata_i(next_entry.info),
+      .push_i (cur_load),
+      .wdata_i(take_entry.info),
       .full_o (info_full),
       .pop_i  (info_pop),
       .rdata_o(info_head),
@@ -219,10 +232,11 @@ module lgs_deparse_lane
 
   // header rows
   // The next row waits in the ram output register, which holds between reads,
-  // and is copied when its frame starts.
+  // and is copied when its frame starts. A row that its lane can start at once
+  // is copied from the input instead and never written.
   logic                              staged_q;
-  logic             [           1:0] row_written_q;
-  logic                              row_fresh;
+  logic                              direct_start;
+  logic             [   HdrRowW-1:0] start_row;
   logic                              active_q;
   lgs_stream_info_t                  act_q;
   logic             [   HdrRowW-1:0] hdr_q;
@@ -234,34 +248,35 @@ module lgs_deparse_lane
   logic                              last_q;
   logic                              payload_q;
 
-  // A row written two cycles ago with none behind it is held one more cycle.
-  // On an idle lane the first beat then leaves ten cycles after the entry, and
-  // by then the payload reads have delivered their start even after the
-  // longest refusals, so the figure does not vary with the buffer banks.
-  assign row_fresh = row_written_q[1] && (row_count_q == '0);
-  assign row_read  = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
-  assign transfer  = staged_q && !row_fresh && (!active_q || active_done);
-  assign info_pop  = transfer;
+  // The row of an idle lane is started in the cycle it arrives, seven cycles
+  // after its entry. The payload reads have then delivered their start even
+  // after the longest refusals, so the figure does not vary with the buffer
+  // banks. A lane still sending takes the row through the ram, which keeps the
+  // ready input off the ram enables.
+  assign direct_start = row_valid_i && !staged_q && (row_count_q == '0) && !info_empty && !active_q;
+  assign row_write = row_valid_i && !direct_start;
+  assign row_read = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
+  assign transfer = (staged_q && (!active_q || active_done)) || direct_start;
+  assign info_pop = transfer;
+  assign start_row = staged_q ? row_rdata : row_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_wr_ptr_q  <= '0;
-      row_rd_ptr_q  <= '0;
-      row_count_q   <= '0;
-      row_written_q <= '0;
-      staged_q      <= 1'b0;
-      active_q      <= 1'b0;
-      beat_q        <= '0;
-      frames_q      <= '0;
+      row_wr_ptr_q <= '0;
+      row_rd_ptr_q <= '0;
+      row_count_q  <= '0;
+      staged_q     <= 1'b0;
+      active_q     <= 1'b0;
+      beat_q       <= '0;
+      frames_q     <= '0;
     end else begin
-      if (row_valid_i) begin
+      if (row_write) begin
         row_wr_ptr_q <= row_wr_ptr_q + 1'b1;
       end
       if (row_read) begin
         row_rd_ptr_q <= row_rd_ptr_q + 1'b1;
       end
-      row_count_q   <= row_count_q + CountW'(row_valid_i) - CountW'(row_read);
-      row_written_q <= {row_written_q[0], row_valid_i};
+      row_count_q <= row_count_q + CountW'(row_write) - CountW'(row_read);
       if (row_read) begin
         staged_q <= 1'b1;
       end else if (transfer) begin
@@ -282,7 +297,7 @@ module lgs_deparse_lane
   always_ff @(posedge clk_i) begin
     if (transfer) begin
       act_q      <= info_head;
-      hdr_q      <= row_rdata;
+      hdr_q      <= start_row;
       hdr_left_q <= info_head.hdr_len;
       last_q     <= (info_head.last_beat == '0);
       payload_q  <= info_head.has_payload && (info_head.first_payload_beat == '0);
@@ -417,6 +432,8 @@ module lgs_deparse_lane
   `LGS_ASSERT_NEVER(EntryOverflow_A, entry_valid_i && frames_q == CountW'(HDR_ROWS), clk_i, !rst_ni)
   `LGS_ASSERT(RowCountRange_A, row_count_q <= CountW'(HDR_ROWS), clk_i, !rst_ni)
   `LGS_ASSERT(InfoHeadStaged_A, staged_q |-> info_count != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(StartTwoRows_A, direct_start && staged_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(EntryTakenTwice_A, next_take && direct_take, clk_i, !rst_ni)
   `LGS_ASSERT(HalvesRange_A, occupancy_q <= HalfCountW'(HalfDepth), clk_i, !rst_ni)
   `LGS_ASSERT(HalvesReserved_A, half_count_q <= occupancy_q, clk_i, !rst_ni)
   `LGS_ASSERT(ReadReturn_A, pay_rvalid_i == read2_q, clk_i, !rst_ni)

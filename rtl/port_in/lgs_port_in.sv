@@ -101,7 +101,7 @@ module lgs_port_in
   logic             [  BufAddrW-1:0] wr_addr_q;
   logic             [  BufWordW-1:0] wr_data_q;
   logic                              push_q;
-  lgs_frame_desc_t                   push_desc_q;
+  lgs_frame_desc_t                   push_desc;
 
   // drop events
   logic                              stray_beat;
@@ -273,11 +273,10 @@ module lgs_port_in
       wr_addr_q <= start_q + BufAddrW'(word_offset);
       wr_data_q <= half ? {beat_data_q, low_half_q} : {{AxisDataW{1'b0}}, beat_data_q};
     end
-    if (frame_end) begin
-      push_desc_q.len <= len_sum;
-      push_desc_q.ptr <= start_q;
-    end
   end
+
+  assign push_desc.len = len_sum;
+  assign push_desc.ptr = start_q;
 
   lgs_port_in_buf u_buf (
       .clk_i         (clk_i),
@@ -302,8 +301,8 @@ module lgs_port_in
   lgs_port_in_desc u_desc (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .push_i (push_q),
-      .desc_i (push_desc_q),
+      .push_i (frame_end && frame_good),
+      .desc_i (push_desc),
       .pop_i  (desc_pop_i),
       .valid_o(desc_valid_o),
       .desc_o (desc_o)

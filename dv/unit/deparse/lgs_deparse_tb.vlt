@@ -1,6 +1,5 @@
 `verilator_config
 // the testbench drives and samples the ports, and the latency case watches the
-// row write of the high packer and the row read of each lane
+// row write of the high packer
 public_flat_rw -module "lgs_deparse_tb" -var "*"
 public_flat_rw -module "lgs_deparse_pack_high" -var "row_valid_o"
-public_flat_rw -module "lgs_deparse_lane" -var "row_read"

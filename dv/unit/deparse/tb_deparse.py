@@ -977,7 +977,6 @@ async def latency(dut):
     rng = bench.rng
     await bench.configure(0, layout_config())
     rows = dut.u_dut.u_pack_high
-    lanes = [dut.u_dut.g_lane[p].u_lane for p in range(PORTS)]
     to_row = []
     row_to_beat = []
     for n in range(12):
@@ -986,24 +985,23 @@ async def latency(dut):
         bench.add(item)
         marks = {}
 
-        async def watch(lane):
+        async def watch():
             while True:
                 await FallingEdge(dut.clk_i)
                 if int(rows.row_valid_o.value) and "write" not in marks:
                     marks["write"] = bench.cycle
-                if int(lanes[lane].row_read.value) and "read" not in marks:
-                    marks["read"] = bench.cycle
 
-        task = cocotb.start_soon(watch(item.lane))
+        task = cocotb.start_soon(watch())
         await bench.run()
         task.cancel()
         to_row.append(marks["write"] - item.sent_cycle)
-        row_to_beat.append(item.first_beat_cycle - marks["read"])
+        row_to_beat.append(item.first_beat_cycle - marks["write"])
         await ClockCycles(dut.clk_i, 10)
-    dut._log.info("slot to row write %s, row read to first beat %s, slot to first beat %s",
+    dut._log.info("slot to row write %s, row write to first beat %s, slot to first beat %s",
                   sorted(set(to_row)), sorted(set(row_to_beat)), sorted(set(bench.latencies)))
+    # an idle lane starts the row in the cycle it is written and sends its first beat next
     assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
-    assert max(row_to_beat) <= 6, f"row read to first beat {max(row_to_beat)} cycles"
+    assert max(row_to_beat) <= 2, f"row write to first beat {max(row_to_beat)} cycles"
 
 
 @cocotb.test()
