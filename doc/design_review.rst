@@ -102,9 +102,10 @@ Architecture review
      - The stage budget is 14 cycles and the 200-cycle target is stated for
        eight stages. The built stage takes 16 cycles because of the meter
        colour latency, which the README lists as a known issue.
-     - top level ``tb_targets.latency`` at one, eight and twelve stages: 175
-       cycles at most at eight stages and 239 at twelve, equal for hits and
-       misses
+     - top level ``tb_targets.latency`` at one, eight and twelve stages: 173
+       cycles at most at eight stages, equal for hits and misses, and 239 at
+       twelve, measured before the descriptor bypass and the direct lane start
+       took 5 cycles off
    * - DR11
      - With 10% budget-exhausting frames the mean is 10.4 steps against eight
        steps per cycle, so only 0.77 frames per cycle are admitted.
