@@ -7,6 +7,7 @@ import re
 import resource
 import shutil
 import time
+from dataclasses import dataclass
 from xml.etree import ElementTree
 from pathlib import Path
 
@@ -275,11 +276,11 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
     assert total > 0, f"{test_module}: no test ran"
     failed = failed_tests(results)
     assert failed or exit_code == 0, f"{test_module}: simulator exit code {exit_code}"
-    known = known_failures()
-    unknown = sorted(name for name in failed if f"{test_module}.{name}" not in known)
-    assert not unknown, f"{test_module}: {len(unknown)} of {total} tests failed: {', '.join(unknown)}"
-    for name in sorted(failed):
-        print(f"known failure: {test_module}.{name}: {known[f'{test_module}.{name}']}")
+    waived, unknown = sort_failures(test_module, failed, known_failures())
+    for name, reason in waived:
+        print(f"known failure: {test_module}.{name}: {reason}")
+    assert not unknown, f"{test_module}: {len(unknown)} of {total} tests failed: " + \
+        "; ".join(f"{name}: {message.splitlines()[0] if message else 'no message'}" for name, message in unknown)
 
 
 def hier_blocks(build_dir):
@@ -296,26 +297,53 @@ def hier_blocks(build_dir):
 
 
 def failed_tests(results_xml):
-    """Names of the failed test cases of one cocotb results file."""
+    """Failed test cases of one cocotb results file, each with the type and message of its failure."""
     tree = ElementTree.parse(results_xml)
-    return {case.get("name") for case in tree.iter("testcase")
-            if case.find("failure") is not None or case.find("error") is not None}
-
-
-def known_failures():
-    """Test cases listed in dv/known_failures.txt, each with its reason.
-
-    They are the known issues of the README: their failure is reported and does not fail the
-    run, and every other failure still does.
-    """
-    path = ROOT / "dv" / "known_failures.txt"
     out = {}
-    for line in path.read_text().splitlines() if path.exists() else []:
-        line = line.strip()
-        if line and not line.startswith("#"):
-            name, _, reason = line.partition(" ")
-            out[name] = reason.strip()
+    for case in tree.iter("testcase"):
+        failure = case.find("failure")
+        if failure is None:
+            failure = case.find("error")
+        if failure is not None:
+            out[case.get("name")] = (failure.get("type"), failure.get("message") or "")
     return out
+
+
+@dataclass
+class KnownFailure:
+    waived: str
+    reason: str
+
+
+def known_failures(path=ROOT / "dv" / "known_failures.txt"):
+    """Test cases of dv/known_failures.txt, each with the message prefix that is waived and the reason.
+
+    A line reads `module.case | message prefix | reason`. These are the known issues of the
+    README. Only an assertion whose message starts with the prefix is waived. Any other
+    failure of a listed case, an error or a watchdog included, still fails the run.
+    """
+    out = {}
+    for number, line in enumerate(path.read_text().splitlines() if path.exists() else [], 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|", 2)]
+        assert len(fields) == 3 and all(fields), f"{path.name}:{number}: not `module.case | prefix | reason`"
+        out[fields[0]] = KnownFailure(*fields[1:])
+    return out
+
+
+def sort_failures(test_module, failed, known):
+    """(waived, unknown) failures: (name, reason) pairs and (name, message) pairs."""
+    waived = []
+    unknown = []
+    for name, (kind, message) in sorted(failed.items()):
+        entry = known.get(f"{test_module}.{name}")
+        if entry and kind == "AssertionError" and message.startswith(entry.waived):
+            waived.append((name, entry.reason))
+        else:
+            unknown.append((name, message))
+    return waived, unknown
 
 
 if __name__ == "__main__":

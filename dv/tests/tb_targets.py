@@ -1,5 +1,6 @@
 import random
 import time
+from functools import partial
 
 import cocotb
 import env  # noqa: F401, before the model imports
@@ -7,9 +8,10 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
+from lgsmodel.deparser import HDR_ID_BITS
 from lgsmodel.ingress import RX_FCS, RX_RUNT
 from lgsmodel.parser import parse
-from scapy.layers.inet import IP
+from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Ether
 from scapy.packet import Raw
 
@@ -42,6 +44,10 @@ LOOP_STATE = 40
 LOOP_ETHERTYPE = 0x88B6
 RX_DROP_BUF_FULL = 7
 
+# The latency limit is asserted after every other check of a case, behind this tag, so that a
+# known issue of the limit waives that assertion alone.
+LATENCY_TAG = "latency limit:"
+
 # every frame of a port carries its serial number in the last two bytes, which lie in the
 # Ethernet padding behind the IP packet, so no checksum covers them and the block passes them
 TAG_BYTES = 2
@@ -69,6 +75,32 @@ def short_frames(maker, count, length=64):
         if len(frame) <= length - TAG_BYTES:
             out.append(frame + maker.rng.randbytes(length - len(frame)))
     return out
+
+
+def assert_checks(failures):
+    assert not failures, "\n".join(failures)
+
+
+def assert_latency(failures):
+    assert not failures, f"{LATENCY_TAG} " + "\n".join(failures)
+
+
+def latency_over(name, values, stages):
+    """The failure of the limit over `values`, if any; above eight stages the figure is only reported."""
+    if stages > 8 or not values or max(values) <= LATENCY_LIMIT:
+        return []
+    over = sum(1 for v in values if v > LATENCY_LIMIT)
+    return [f"{over} of {len(values)} {name} over {LATENCY_LIMIT} cycles, {min(values)} to {max(values)}"]
+
+
+def budgeted_latency(e):
+    """Latencies of the egress frames that parsed in at most eight steps without error, and of the others."""
+    budgeted, others = [], []
+    for pkt_id, _, value in e.scoreboard.latency:
+        pkt = e.model.packets[pkt_id]
+        result = parse(e.model.config.parser(pkt.epoch), pkt.frame, pkt.port)
+        (budgeted if result.steps <= 8 and result.perr == P.PERR_NONE else others).append(value)
+    return budgeted, others
 
 
 def frame_tag(frame):
@@ -116,8 +148,7 @@ async def latency(dut):
         hit = sorted({v for n, v in samples["hit"] if n == length})
         miss = sorted({v for n, v in samples["miss"] if n == length})
         assert hit == miss, f"{length}-byte frames: hit latency {hit}, miss latency {miss}"
-    if stages <= 8:
-        assert result["max"] <= LATENCY_LIMIT, f"latency {result['max']} cycles over {LATENCY_LIMIT}"
+    assert_latency(latency_over("frames", values, stages))
 
 
 def budget_frame(rng):
@@ -148,45 +179,11 @@ def budget_graph(fw):
     fw.parser_policy(LOOP_STATE, P.POLICY_DROP)
 
 
-async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False, templates=None):
-    """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
-
-    Bad frames are malformed at the MAC level, or with `budget` well-formed frames that
-    exhaust the parse budget. With `budget` every frame is tagged, so the scoreboard stays
-    exact when ports drop frames for buffer space. The scoreboard is checked by the caller
-    after the figures are recorded.
-    """
-    rng = random.Random(seed)
-    maker = FrameMaker(seed)
-    templates = templates or short_frames(maker, 64)
-    good = 0
-    bad = 0
-    if budget:
-        use_tags(e)
-    for port in range(4):
-        for i in range(frames_per_port):
-            frame = rng.choice(templates)
-            if budget:
-                frame = tagged(frame, i)
-            if budget and rng.random() < bad_fraction:
-                beats = mac.good(tagged(budget_frame(rng), i))
-                slots = 1
-                bad += 1
-            elif not budget and rng.random() < bad_fraction:
-                kind = rng.choice(mac.MALFORMED_KINDS)
-                beats = mac.malformed(kind, frame, rng)
-                slots = -(-len(beats) // 2)
-                bad += 1
-                if kind == "sop_inside":
-                    good += 1
-            else:
-                beats = mac.good(frame)
-                slots = 1
-                good += 1
-            e.sources[port].send(beats, gap=LINE_RATE_CYCLES * slots - len(beats))
-    e.harness.extend(40 * frames_per_port * 4 + 100000)
+async def settle(e):
+    """Drain the traffic and run the scoreboard's end checks, which report to its errors; returns
+    the drop and parse error counters."""
     await e.scoreboard.drain()
-    if budget:
+    if e.scoreboard.allow_buffer_drops:
         await e.scoreboard.settle_buffer_drops(e.lgs)
     e.scoreboard.check_accounting()
 
@@ -197,20 +194,85 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False, templa
         e.scoreboard.error(f"state read back: {failure}")
     rx, perr, tx = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
+    return rx, perr, tx
+
+
+def lane_order_errors(e):
+    """Per lane, the frames whose dispatch stamp does not rise, which means that frames of one
+    port passed each other."""
+    errors = []
+    for sink in e.sinks:
+        stamps = [f.user["ts_ingress"] for f in sink.frames]
+        errors.append(sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31))
+    return errors
+
+
+async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False, templates=None, parse_kinds=None):
+    """Four ports, one 64-byte slot every four cycles each; returns per-run figures.
+
+    Bad frames are malformed at the MAC level, or drawn uniformly from the MAC-level kinds and
+    the builders of `parse_kinds` (frames that end in a parse error), or with `budget`
+    well-formed frames that exhaust the parse budget. With `budget` every frame is tagged, so
+    the scoreboard stays exact when ports drop frames for buffer space. The scoreboard is
+    checked by the caller after the figures are recorded.
+    """
+    rng = random.Random(seed)
+    maker = FrameMaker(seed)
+    templates = templates or short_frames(maker, 64)
+    config = e.model.config.parser(e.model.epoch & 1)
+    for frame in templates:
+        result = parse(config, frame, 0)
+        assert result.steps <= 8 and result.perr == P.PERR_NONE, f"template takes {result.steps} steps"
+    parse_kinds = parse_kinds or {}
+    kinds = mac.MALFORMED_KINDS + tuple(parse_kinds)
+    drawn = dict.fromkeys(kinds, 0)
+    good = 0
+    bad = 0
+    parse_out = 0
+    parse_dropped = 0
+    if budget:
+        use_tags(e)
+    for port in range(4):
+        for i in range(frames_per_port):
+            frame = rng.choice(templates)
+            if budget:
+                frame = tagged(frame, i)
+            if budget and rng.random() < bad_fraction:
+                beats = mac.good(tagged(budget_frame(rng), i))
+                bad += 1
+            elif not budget and rng.random() < bad_fraction:
+                kind = rng.choice(kinds)
+                drawn[kind] += 1
+                bad += 1
+                if kind in parse_kinds:
+                    frame = parse_kinds[kind](rng)
+                    beats = mac.good(frame)
+                    dropped = parse(config, frame, port).kind == P.SLOT_DROP
+                    parse_out += not dropped
+                    parse_dropped += dropped
+                else:
+                    beats = mac.malformed(kind, frame, rng)
+                    good += kind == "sop_inside"
+            else:
+                beats = mac.good(frame)
+                good += 1
+            slots = -(-len(beats) // 2)
+            e.sources[port].send(beats, gap=LINE_RATE_CYCLES * slots - len(beats))
+    e.harness.extend(40 * frames_per_port * 4 + 100000)
+    rx, perr, tx = await settle(e)
     sops = sorted(c for s in e.sources for c in s.sop_cycles)
     eops = sorted(c for s in e.sources for c in s.eop_cycles)
     frames = sorted((f.sof_cycle, f.eop_cycle) for sink in e.sinks for f in sink.frames)
     for text in e.scoreboard.errors[:20]:
         e.dut._log.warning("scoreboard: %s", text)
 
-    # dispatch stamps rise along a lane unless frames of one port passed each other
-    order_errors = [0] * 4
-    for sink in e.sinks:
-        stamps = [f.user["ts_ingress"] for f in sink.frames]
-        order_errors[sink.lane] = sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31)
+    order_errors = lane_order_errors(e)
     ingress_window = eops[-1] - sops[0] + 1
     egress_window = frames[-1][1] - frames[0][0] + 1
-    return {
+    budgeted, others = budgeted_latency(e)
+    if len(budgeted) + len(others) != len(frames):
+        e.scoreboard.error(f"latency of {len(budgeted) + len(others)} of {len(frames)} egress frames measured")
+    result = {
         "good_frames": good,
         "bad_items": bad,
         "egress_per_lane": [len(sink.frames) for sink in e.sinks],
@@ -227,14 +289,23 @@ async def line_rate(e, frames_per_port, bad_fraction, seed, budget=False, templa
         "budget_errors": perr[P.PERR_BUDGET],
         "scoreboard_errors": len(e.scoreboard.errors),
         "lane_order_errors": order_errors,
+        "stages": e.params["NUM_STAGES"],
+        "limit": LATENCY_LIMIT,
+        "latency_measured": len(budgeted) + len(others),
+        "latency_eight_steps": latency_figures(budgeted) if budgeted else None,
     }
+    if bad and not budget:
+        result.update({"kinds_drawn": drawn, "parse_errors": {code: perr[code] for code in range(1, regs.PERR_CODES)},
+                       "parse_error_frames_out": parse_out, "parse_error_frames_dropped": parse_dropped,
+                       "latency_parse_errors": latency_figures(others) if others else None})
+    return result, budgeted
 
 
 @cocotb.test()
 async def line_rate_64(dut):
     """10,000 back-to-back 64-byte frames on four ports, all stages active, zero drops."""
     e = await bring_up(dut, 22, 200000, [setups.lookup_program, setups.busy_program])
-    result = await line_rate(e, 2500, 0.0, 22)
+    result, budgeted = await line_rate(e, 2500, 0.0, 22)
     dut._log.info("line rate: %s", result)
     record_result(f"line_rate_{e.params['NUM_STAGES']}_stages", result)
     assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
@@ -243,6 +314,7 @@ async def line_rate_64(dut):
     assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
     assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
     assert result["egress_per_cycle"] >= 0.99, f"egress {result['egress_per_cycle']} packets per cycle"
+    assert_latency(latency_over("frames of at most eight parse steps", budgeted, result["stages"]))
 
 
 @cocotb.test()
@@ -255,7 +327,7 @@ async def line_rate_eight_steps(dut):
     for frame in templates:
         steps = parse(config, frame, 0)
         assert (steps.steps, steps.perr) == (8, P.PERR_NONE), f"frame takes {steps.steps} steps"
-    result = await line_rate(e, 2500, 0.0, 32, templates=templates)
+    result, budgeted = await line_rate(e, 2500, 0.0, 32, templates=templates)
     dut._log.info("line rate at eight steps: %s", result)
     record_result(f"line_rate_eight_steps_{e.params['NUM_STAGES']}_stages", result)
     assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
@@ -264,13 +336,14 @@ async def line_rate_eight_steps(dut):
     assert result["rx_drops"] == 0 and result["tx_drops"] == 0, "frames dropped"
     assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
     assert result["egress_per_cycle"] >= 0.99, f"egress {result['egress_per_cycle']} packets per cycle"
+    assert_latency(latency_over("frames of at most eight parse steps", budgeted, result["stages"]))
 
 
 @cocotb.test()
 async def line_rate_budget(dut):
     """One frame in ten exhausts the parse budget: good frames all come out, the loss is reported."""
     e = await bring_up(dut, 25, 200000, [setups.lookup_program, setups.busy_program], budget_graph)
-    result = await line_rate(e, 2500, 0.1, 25, budget=True)
+    result, _ = await line_rate(e, 2500, 0.1, 25, budget=True)
     good, bad, out = result["good_frames"], result["bad_items"], result["egress_frames"]
     offered_window, out_window = result["ingress_window_cycles"], result["egress_window_cycles"]
 
@@ -301,14 +374,14 @@ async def line_rate_budget(dut):
         failures.append(f"good frames took {result['loss_cycles']} cycles beyond the offered window, "
                         f"the bad frames' parse time allows {allowed} (throughput {result['good_throughput_ratio']} "
                         f"of offered, bound {result['loss_bound_ratio']})")
-    assert not failures, "\n".join(failures)
+    assert_checks(failures)
 
 
 @cocotb.test()
 async def line_rate_malformed(dut):
     """One slot in ten malformed: no good frame is lost and good throughput keeps up."""
     e = await bring_up(dut, 23, 200000, [setups.lookup_program, setups.busy_program])
-    result = await line_rate(e, 2500, 0.1, 23)
+    result, budgeted = await line_rate(e, 2500, 0.1, 23)
     dut._log.info("line rate with malformed frames: %s", result)
     record_result(f"line_rate_malformed_{e.params['NUM_STAGES']}_stages", result)
     assert not any(result["lane_order_errors"]), f"frames out of port order: {result['lane_order_errors']}"
@@ -318,6 +391,7 @@ async def line_rate_malformed(dut):
     assert result["ingress_stalls"] == 0, "ingress tready withdrawn"
     ratio = result["egress_frames"] / result["egress_window_cycles"] / result["offered_good_per_cycle"]
     assert ratio >= 0.99, f"good throughput {ratio:.4f} of offered"
+    assert_latency(latency_over("frames of at most eight parse steps", budgeted, result["stages"]))
 
 
 def latency_figures(values):
@@ -359,43 +433,44 @@ async def budget_neighbour(dut, budget_gap, seed):
               "budget_errors": perr[P.PERR_BUDGET],
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values}}
     failures = list(e.scoreboard.errors[:10])
+    late = []
     for lane in range(3):
         if len(lanes[lane]) != count:
             failures.append(f"lane {lane}: {len(lanes[lane])} of {count} eight-step frames measured")
-        elif result["lanes"][lane]["over_limit"]:
-            failures.append(f"lane {lane}: {result['lanes'][lane]['over_limit']} frames over {LATENCY_LIMIT} "
-                            f"cycles, at most {result['lanes'][lane]['max']}")
-    return result, failures
+        late += latency_over(f"eight-step frames of lane {lane}", lanes[lane], result["stages"])
+    return result, failures, late
+
+
+def conclude(dut, name, text, result, failures, late):
+    """Log and record the figures of a case, then assert its checks and, last, the latency limit."""
+    dut._log.info("%s: %s", text, result)
+    record_result(f"{name}_{result['stages']}_stages", result)
+    assert_checks(failures)
+    assert_latency(late)
 
 
 @cocotb.test()
 async def latency_budget_neighbour(dut):
     """Port 3 sends budget-exhausting frames back to back beside eight-step frames at line rate
     on ports 0 to 2: each eight-step frame leaves within 200 cycles of its accepted EOP."""
-    result, failures = await budget_neighbour(dut, LINE_RATE_CYCLES, 27)
-    dut._log.info("eight-step latency beside a budget port: %s", result)
-    record_result(f"latency_budget_neighbour_{result['stages']}_stages", result)
-    assert not failures, "\n".join(failures)
+    conclude(dut, "latency_budget_neighbour", "eight-step latency beside a budget port",
+             *await budget_neighbour(dut, LINE_RATE_CYCLES, 27))
 
 
 @cocotb.test()
 async def latency_budget_neighbour_paced(dut):
     """As latency_budget_neighbour with one budget frame every 32 cycles, so that the steps
     offered (7 per cycle) stay within the parser's eight per cycle."""
-    result, failures = await budget_neighbour(dut, 8 * LINE_RATE_CYCLES, 29)
-    dut._log.info("eight-step latency beside a paced budget port: %s", result)
-    record_result(f"latency_budget_neighbour_paced_{result['stages']}_stages", result)
-    assert not failures, "\n".join(failures)
+    conclude(dut, "latency_budget_neighbour_paced", "eight-step latency beside a paced budget port",
+             *await budget_neighbour(dut, 8 * LINE_RATE_CYCLES, 29))
 
 
 @cocotb.test()
 async def latency_eight_step_three_ports(dut):
     """The reference of the budget port cases: eight-step frames at line rate on ports 0 to 2
     alone, each within 200 cycles of its accepted EOP."""
-    result, failures = await budget_neighbour(dut, 0, 31)
-    dut._log.info("eight-step latency on three ports: %s", result)
-    record_result(f"latency_eight_step_three_ports_{result['stages']}_stages", result)
-    assert not failures, "\n".join(failures)
+    conclude(dut, "latency_eight_step_three_ports", "eight-step latency on three ports",
+             *await budget_neighbour(dut, 0, 31))
 
 
 # One budget frame in 200 on port 3, and eight-step frames on ports 0 to 2 that go on after
@@ -492,16 +567,12 @@ async def sparse_budget(dut, name, pace):
 
     # eight-step latency of ports 0 to 2
     lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
+    late = []
     for lane in range(3):
         if len(lanes[lane]) != count + NEIGHBOUR_TAIL:
             failures.append(f"lane {lane}: {len(lanes[lane])} of {count + NEIGHBOUR_TAIL} eight-step frames measured")
-        elif max(lanes[lane]) > LATENCY_LIMIT:
-            over = sum(1 for v in lanes[lane] if v > LATENCY_LIMIT)
-            failures.append(f"lane {lane}: {over} frames over {LATENCY_LIMIT} cycles, at most {max(lanes[lane])}")
-    order_errors = [0] * 4
-    for sink in e.sinks:
-        stamps = [f.user["ts_ingress"] for f in sink.frames]
-        order_errors[sink.lane] = sum(1 for a, b in zip(stamps, stamps[1:]) if not 0 < (b - a) % 2**32 < 2**31)
+        late += latency_over(f"eight-step frames of lane {lane}", lanes[lane], e.params["NUM_STAGES"])
+    order_errors = lane_order_errors(e)
     if any(order_errors):
         failures.append(f"frames out of port order: {order_errors}")
     buffer_drops = [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)]
@@ -540,9 +611,7 @@ async def sparse_budget(dut, name, pace):
     if len(eops) != count or [slot.kind for slot in slots] != kinds:
         failures.append(f"port 3: {len(eops)} EOPs and {len(slots)} slots for {count} frames, or slots out of "
                         "their kinds, so the loss cannot be measured")
-        dut._log.info("%s: %s", name, result)
-        record_result(f"{name}_{result['stages']}_stages", result)
-        assert not failures, "\n".join(failures)
+        conclude(dut, name, name, result, failures, late)
     last_neighbour_eop = min(e.sources[port].eop_cycles[-1] for port in range(3))
     if slots[-1].cycle >= last_neighbour_eop:
         failures.append(f"port 3 released its last frame in cycle {slots[-1].cycle}, after the other ports "
@@ -569,8 +638,6 @@ async def sparse_budget(dut, name, pace):
         "offered_per_cycle": round(count / (eops[-1] - eops[0] + LINE_RATE_CYCLES), 4),
         "delivered_per_cycle": round(count / window, 4),
         "egress_good_per_cycle": round(len(egress) / (egress[-1][1] - egress[0][0] + 1), 4) if egress else None})
-    dut._log.info("%s: %s", name, result)
-    record_result(f"{name}_{result['stages']}_stages", result)
 
     # loss against the stated cost
     first = events[0]
@@ -581,7 +648,7 @@ async def sparse_budget(dut, name, pace):
     if loss > cost + LOSS_TOLERANCE_SLOTS * len(events):
         failures.append(f"port 3 lost {loss} slots over {len(events)} long frames, above the stated cost of "
                         f"{cost} and its tolerance of {LOSS_TOLERANCE_SLOTS * len(events)}")
-    assert not failures, "\n".join(failures)
+    conclude(dut, name, name, result, failures, late)
 
 
 # scratch containers that the last stage copies into the egress queue and mirror session
@@ -612,20 +679,28 @@ def marked_graph(fw):
         fw.parser_entry(index, **{**fields, "extracts": fields.get("extracts", []) + [mark]})
 
 
+# admissions of the first cycles of traffic, before every port has a frame waiting, are left
+# out of the steady gap
+ADMISSION_WARM_UP = 100
+
+
+def largest_gap(stamps):
+    stamps = sorted(stamps)
+    return max((b - a for a, b in zip(stamps, stamps[1:])), default=None)
+
+
 @cocotb.test()
 async def latency_commit(dut):
     """A commit under line-rate traffic on four ports: no frame is lost, admission goes on
-    while the stages copy the action words, and the parser pauses only for the frames it is
-    still parsing.
+    while the stages copy the action words, and the commit takes no admission slot.
 
-    The pause runs from the ts_ingress of the last old-epoch frame to that of the first
-    new-epoch frame. It may last the parse time (ts_pipe + 1 - ts_ingress) of the longest frame
-    in flight, a frame whose ts_pipe is not below the pause's start. Parsed old-epoch frames
-    that wait for older frames of their port may leave after the first new-epoch admission.
-    The commit adds extracts to the first step of every frame and to the last step of the TCP
-    and UDP frames, which the last stage copies into the egress queue and mirror session, so an
-    old-epoch frame that is still parsed when the parser takes the new configuration reaches
-    the egress with the wrong queue or mirror session.
+    The gap from the ts_ingress of the last old-epoch frame to that of the first new-epoch
+    frame may be no longer than the longest gap between two admissions before the commit, and
+    every old-epoch frame is admitted before every new-epoch one. The commit adds extracts to
+    the first step of every frame and to the last step of the TCP and UDP frames, which the last
+    stage copies into the egress queue and mirror session, so an old-epoch frame that is parsed
+    with the new configuration reaches the egress with the wrong queue or mirror session. Every
+    frame must leave within 200 cycles of its accepted EOP.
     """
     e = await bring_up(dut, 28, 400000, [setups.lookup_program, setups.busy_program, mark_copy])
     use_tags(e)
@@ -658,23 +733,24 @@ async def latency_commit(dut):
     in_flight = [slot for slot in old if slot.ts_pipe >= last_old]
     longest = max(slot.ts_pipe + 1 - slot.ts_ingress for slot in in_flight)
     pause = first_new - last_old
+    offset = old[-1].cycle - old[-1].ts_pipe
+    before = [slot.ts_ingress for slot in e.monitor.slots if slot.kind in FRAME_SLOTS
+              and start + ADMISSION_WARM_UP < slot.ts_ingress + offset < commit_cycle]
+    steady_gap = largest_gap(before)
     old_out_after_resume = sum(1 for slot in old if slot.ts_pipe >= first_new)
     marked = [frame.user for sink in e.sinks for frame in sink.frames]
     marked = [sum(1 for user in marked if user[name]) for name in ("queue", "mirror_session")]
-    offset = old[-1].cycle - old[-1].ts_pipe
     during_copy = sum(1 for slot in old if slot.ts_ingress + offset > commit_cycle + COMMIT_WRITE_CYCLES)
     latencies = [v for _, _, v in e.scoreboard.latency]
     result = {"stages": e.params["NUM_STAGES"], "frames": 4 * count, "egress_frames": sum(e.scoreboard.received),
               "rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()),
-              "commit_answered_cycles": answered, "pause_cycles": pause,
+              "commit_answered_cycles": answered, "pause_cycles": pause, "steady_admission_gap_cycles": steady_gap,
               "longest_in_flight_parse_cycles": longest, "frames_in_flight": len(in_flight),
               "drain_cycles": last_old_out + 1 - last_old, "resume_after_last_old_out": first_new - last_old_out,
               "old_out_after_resume": old_out_after_resume, "frames_marked_queue_session": marked,
               "old_admitted_after_commit_write": during_copy,
               "last_old_admitted_after_commit_cycles": last_old + offset - commit_cycle,
               "latency": latency_figures(latencies)}
-    dut._log.info("commit under traffic: %s", result)
-    record_result(f"latency_commit_{e.params['NUM_STAGES']}_stages", result)
     failures = list(e.scoreboard.errors[:10])
     if result["egress_frames"] != 4 * count or result["rx_drops"] or result["tx_drops"]:
         failures.append(f"{result['egress_frames']} of {4 * count} frames out, {result['rx_drops']} dropped at "
@@ -684,13 +760,14 @@ async def latency_commit(dut):
                         f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
     if pause <= 0:
         failures.append(f"an old-epoch frame was admitted {-pause} cycles after the first new-epoch frame")
-    if pause > longest:
-        failures.append(f"admission paused {pause} cycles at the commit, the longest frame in flight "
-                        f"took {longest} cycles to parse")
+    if pause > steady_gap:
+        failures.append(f"admission stopped {pause} cycles at the commit, against at most {steady_gap} "
+                        "between two admissions before it")
     if not all(marked):
         failures.append(f"frames with a queue and with a mirror session from the new parse configuration: "
                         f"{marked}, so the parse of the frames around the commit went partly unchecked")
-    assert not failures, "\n".join(failures)
+    conclude(dut, "latency_commit", "commit under traffic", result, failures,
+             latency_over("frames", latencies, result["stages"]))
 
 
 # 100 Gb/s at 600 MHz, and the preamble, start and gap bytes that each frame adds on the line
@@ -749,6 +826,19 @@ def bank_wait_schedule(rng, maker, config, port, jumbos):
     return frames
 
 
+async def feed_schedules(e, schedules):
+    """Send the (start cycle, frame) lists of the ports, each frame at its start cycle."""
+    async def feed(port, schedule):
+        await e.harness.cycles(schedule[0][0])
+        for (start, frame), (next_start, _) in zip(schedule, schedule[1:] + [(None, None)]):
+            gap = 0 if next_start is None else next_start - start - beats(frame)
+            assert gap >= 0
+            e.sources[port].send(mac.good(frame), gap=gap)
+
+    for task in [cocotb.start_soon(feed(port, schedule)) for port, schedule in enumerate(schedules)]:
+        await task
+
+
 @cocotb.test()
 async def latency_bank_wait(dut):
     """Jumbo and 64-byte frames at line rate on four ports with the traffic manager always
@@ -762,17 +852,7 @@ async def latency_bank_wait(dut):
     for sink in e.sinks:
         sink.backpressure(1.0)
     schedules = [bank_wait_schedule(rng, maker, config, port, 24) for port in range(4)]
-
-    async def feed(port, schedule):
-        await e.harness.cycles(schedule[0][0])
-        for (start, frame), (next_start, _) in zip(schedule, schedule[1:] + [(None, None)]):
-            gap = 0 if next_start is None else next_start - start - beats(frame)
-            assert gap >= 0
-            e.sources[port].send(mac.good(frame), gap=gap)
-
-    feeds = [cocotb.start_soon(feed(port, schedule)) for port, schedule in enumerate(schedules)]
-    for task in feeds:
-        await task
+    await feed_schedules(e, schedules)
     span = max(schedule[-1][0] for schedule in schedules)
     e.harness.extend(span + 100000)
     await e.finish()
@@ -831,8 +911,7 @@ async def latency_bank_wait(dut):
               "histogram": dict(sorted(histogram.items(), key=lambda item: int(item[0].split("-")[0])))}
     dut._log.info("latency with window fetches beside jumbo writes and reads: %s", result)
     record_result(f"latency_bank_wait_{result['stages']}_stages", result)
-    over = result["all"]["over_limit"]
-    assert not over, f"{over} of {len(rows)} frames over {LATENCY_LIMIT} cycles, at most {result['all']['max']}"
+    assert_latency(latency_over("frames", [row["latency"] for row in rows], result["stages"]))
 
 
 class FlowPool:
@@ -1385,21 +1464,18 @@ async def latency_rewind_wait(dut):
     record_result(f"latency_rewind_wait_{result['stages']}_stages", result)
 
     failures = []
+    late = latency_over("frames of port 0 that the lane did not hold", [row["latency"] for row in free],
+                        result["stages"])
     slow = [row for row in budgeted if row["parse"] > PARSE_LIMIT]
     if slow:
         failures.append(f"{len(slow)} good frames of port 0 reach slot_o more than {PARSE_LIMIT} cycles after "
                         f"their admission ({sum(1 for row in slow if row['kind'] == 'probe')} probes), "
                         f"at most {max(row['parse'] for row in slow)}")
-    if result["port0_lane_free_over_limit"]:
-        failures.append(f"{result['port0_lane_free_over_limit']} frames of port 0 that the lane did not hold "
-                        f"take more than {LATENCY_LIMIT} cycles, at most {result['port0_lane_free']['latency'][2]}")
     sent = span // LINE_RATE_CYCLES
     for lane, values in lanes.items():
         if len(values) != sent:
             failures.append(f"lane {lane}: {len(values)} of {sent} good frames measured")
-        elif result["lanes"][lane]["over_limit"]:
-            failures.append(f"lane {lane}: {result['lanes'][lane]['over_limit']} frames over {LATENCY_LIMIT} "
-                            f"cycles, at most {result['lanes'][lane]['max']}")
+        late += latency_over(f"frames of lane {lane}", values, result["stages"])
     drops = result["rx_drops_port0"]
     if (drops["runt"], drops["fcs"], drops["all"]) != (kinds.count("runt"), kinds.count("fcs"),
                                                        kinds.count("runt") + kinds.count("fcs")):
@@ -1412,4 +1488,398 @@ async def latency_rewind_wait(dut):
     if placed is None or placed["frames"] < REWIND_ROUNDS:
         failures.append(f"only {placed and placed['frames']} of {kinds.count('probe')} probes were fetched beside "
                         "rewound frames while the lane drained its backlog, unheld by older frames of the port")
-    assert not failures, "\n".join(failures)
+    assert_checks(failures)
+    assert_latency(late)
+
+
+# The eight-step program. Every frame of the traffic is Ethernet, two VLAN tags, three MPLS
+# labels, IPv4 and UDP, which are eight parse steps and 62 bytes of headers. In every stage the
+# exact table holds the five-tuples of a quarter of the flows and the TCAM one destination
+# network, and every action adds to a scratch container and updates a stateful word and a counter
+# at the index of its action data. An IPv4 header of six words leads to a state without entries,
+# so frames with IPv4 options are punted.
+OPTIONS_STATE = 60
+EIGHT_STEP_POLICIES = {graph.IPV4: P.POLICY_DROP, OPTIONS_STATE: P.POLICY_CPU, graph.VLAN: P.POLICY_CONTINUE}
+STEP_MISS, STEP_EXACT, STEP_TCAM = 1, 2, 3
+MISS_DATA = 3
+TCAM_DATA = 17
+TCAM_NETWORK = 0x0A02
+EXACT_EVERY = 4
+IPV4_ID_WORD = graph.word("ipv4", 4)
+EIGHT_STEP_TEMPLATES = 64
+
+
+def eight_step_graph(fw):
+    """The basic graph behind the entry that sends IPv4 headers of six words to OPTIONS_STATE,
+    with the error policies of EIGHT_STEP_POLICIES."""
+    fw.parser_entry(0, value_state=graph.IPV4, value_la=0x46 << 24, mask_la=0xFF00_0000, next_state=OPTIONS_STATE,
+                    shift=20, run_len=20, run_dst=graph.IMAGE["ipv4"][0], marks=[graph.hid("ipv4")])
+    graph.program(fw, first_entry=1)
+    for state, policy in EIGHT_STEP_POLICIES.items():
+        fw.parser_policy(state, policy)
+
+
+def eight_step_select():
+    """Exact key: IPv4 addresses, UDP ports and protocol. TCAM key: destination and port."""
+    ipv4 = [graph.byte("ipv4", 12 + i) for i in range(8)]
+    dport = graph.container_bytes(P.H(graph.H_DPORT))
+    exact = ipv4 + graph.container_bytes(P.H(graph.H_SPORT)) + dport + graph.container_bytes(P.B(graph.B_PROTO))
+    return exact + [setups.ZERO_BYTE] * 3 + ipv4[4:] + dport + [setups.ZERO_BYTE] * 2
+
+
+def stage_word(stage, stages, action, id_add=0):
+    """The action word `action` of a stage of the eight-step program.
+
+    A hit sets the egress queue (exact) or the mirror session (TCAM) from its data. A miss in
+    the last stage copies the mark of the last parse step into the mirror session, and with
+    `id_add` a miss adds it to the IPv4 identification.
+    """
+    ops = [S.op(S.ALU_ADD, P.H(20), src=stage + 1)]
+    if action == STEP_EXACT:
+        ops.append(S.op(S.ALU_SET, P.B(P.B_EGRESS_QUEUE), width=4, src_kind=S.SRC_ACTION_DATA))
+    elif action == STEP_TCAM:
+        ops.append(S.op(S.ALU_SET, P.B(P.B_MIRROR_SESSION), src_kind=S.SRC_ACTION_DATA))
+    elif stage == stages - 1:
+        ops.append(S.op(S.ALU_SET, P.B(P.B_MIRROR_SESSION), src_kind=S.SRC_CONTAINER, src=P.B(MARK_LAST_STEP)))
+    if id_add:
+        ops.append(S.op(S.ALU_ADD, P.W(IPV4_ID_WORD), lsb=16, width=16, src_kind=S.SRC_IMMEDIATE, src=id_add))
+    if stage == 0:
+        ops.append(S.op(S.ALU_SUB, P.W(setups.TTL_WORD), lsb=24, width=8, src_kind=S.SRC_IMMEDIATE, src=1))
+    index = S.index_sel(S.IDX_ACTION_DATA)
+    return S.action_word(ops, salu0=S.salu_ctl(0, index, out_dst=P.H(21)), cntmtr=S.cntmtr_ctl(cnt_index=index))
+
+
+def eight_step_stages(fw, stages):
+    add_one = S.salu_update(lo_op=2, lo_src=2, hi_op=0, out=2)
+    for stage in range(stages):
+        fw.xbar_select(stage, eight_step_select())
+        fw.stage_policy(stage, default_action=STEP_MISS, default_data=MISS_DATA)
+        fw.salu_program(stage, 0, 0, S.salu_program((add_one,) * 4, k0=1))
+        for action in (STEP_MISS, STEP_EXACT, STEP_TCAM):
+            fw.action_word(stage, action, stage_word(stage, stages, action))
+
+
+def eight_step_tables(fw, stages, templates):
+    """Exact entries of every EXACT_EVERY-th template and the TCAM entry of the destination
+    network, in every stage."""
+    for stage in range(stages):
+        for number, frame in enumerate(templates[::EXACT_EVERY]):
+            fw.exact_insert(stage, eight_step_key(frame), STEP_EXACT, 1 + number % 15)
+        fw.tcam_write(stage, 0, TCAM_NETWORK << 48, 0xFFFF << 48, STEP_TCAM, TCAM_DATA)
+
+
+def udp_stack(rng, tags=2, labels=3, length=64, dst=None, **ip_fields):
+    """Ethernet, VLAN tags, MPLS labels, IPv4 and UDP, at least `length` bytes, of which the last
+    TAG_BYTES are Ethernet padding."""
+    ethertypes = [0x88A8] + [0x8100] * (tags - 1) + [0x8847] if tags else [0x8847]
+    head = bytes(Ether(src="02:00:00:00:00:01", dst="02:00:00:00:00:02", type=ethertypes[0]))
+    head += b"".join(rng.randrange(1, 4095).to_bytes(2, "big") + ethertype.to_bytes(2, "big")
+                     for ethertype in ethertypes[1:])
+    head += b"".join(((rng.randrange(16, 2**20) << 12) | (int(k == labels - 1) << 8) | 64).to_bytes(4, "big")
+                     for k in range(labels))
+    dst = dst or "10.%d.%d.%d" % (rng.choice((2, 3)), rng.randrange(256), rng.randrange(1, 255))
+    ip = IP(src="10.1.%d.%d" % (rng.randrange(256), rng.randrange(1, 255)), dst=dst, ttl=rng.randrange(2, 255),
+            id=rng.randrange(2**16), **ip_fields)
+    udp = UDP(sport=rng.randrange(1024, 65536), dport=rng.randrange(1, 1024))
+    payload = max(0, length - len(head) - len(bytes(ip / udp)) - TAG_BYTES)
+    return head + bytes(ip / udp / Raw(rng.randbytes(payload))) + rng.randbytes(TAG_BYTES)
+
+
+def eight_step_key(frame):
+    """Exact key of an eight-step frame, as eight_step_select builds it."""
+    ip = frame[34:54]
+    return ip[12:20] + frame[54:58] + bytes([17, 0, 0, 0])
+
+
+def ip_options(rng):
+    return udp_stack(rng, options=[b"\x01" * 4])
+
+
+def ip_length(rng):
+    """An IPv4 total length past the end of the 64-byte frame."""
+    return udp_stack(rng, len=64 - 34 + rng.randrange(1, 200))
+
+
+# eight-step frames that end in a parse error, with the code and slot kind that their policies give
+EIGHT_STEP_ERRORS = {
+    "ihl_4": (lambda rng: udp_stack(rng, ihl=4), P.PERR_LEN_MIN, P.SLOT_DROP),
+    "ihl_6": (ip_options, P.PERR_MISS, P.SLOT_PUNT),
+    "ip_length": (ip_length, P.PERR_LEN_MATCH, P.SLOT_DROP),
+    "vlan_3": (lambda rng: udp_stack(rng, tags=3, labels=2), P.PERR_STACK, P.SLOT_PKT),
+}
+
+
+async def bring_up_eight_steps(dut, seed, watchdog):
+    """The eight-step program with its tables, committed as epoch 1, and the traffic manager
+    always ready; returns the env and the 64-byte templates."""
+    rng = random.Random(seed)
+    templates = [udp_stack(rng) for _ in range(EIGHT_STEP_TEMPLATES)]
+    e = await bring_up(dut, seed, watchdog, [eight_step_stages, partial(eight_step_tables, templates=templates)],
+                       eight_step_graph)
+    for sink in e.sinks:
+        sink.backpressure(1.0)
+    config = e.model.config.parser(1)
+    for frame in templates:
+        result = parse(config, frame, 0)
+        assert (len(frame), result.steps, result.perr) == (64, 8, P.PERR_NONE), \
+            f"{len(frame)}-byte frame takes {result.steps} steps, parse error {result.perr}"
+    return e, templates
+
+
+def error_builders(config):
+    """The builders of EIGHT_STEP_ERRORS, each checking the code and slot kind of its frame."""
+    def checked(kind):
+        build, perr, slot = EIGHT_STEP_ERRORS[kind]
+
+        def make(rng):
+            frame = build(rng)
+            result = parse(config, frame, 0)
+            assert (result.perr, result.kind) == (perr, slot) and result.steps <= 8, \
+                f"{kind} frame: parse error {result.perr}, slot kind {result.kind}, {result.steps} steps"
+            return frame
+        return make
+    return {kind: checked(kind) for kind in EIGHT_STEP_ERRORS}
+
+
+async def eight_step_line_rate(dut, name, bad_fraction, seed):
+    """Each port sends a 64-byte eight-step frame every four cycles, the ports in step, and with
+    `bad_fraction` a frame is replaced by one drawn uniformly from the MAC-level bad frames and
+    EIGHT_STEP_ERRORS. Every good frame must leave within 200 cycles of its accepted EOP."""
+    e, templates = await bring_up_eight_steps(dut, seed, 200000)
+    kinds = error_builders(e.model.config.parser(1))
+    result, budgeted = await line_rate(e, 2500, bad_fraction, seed, templates=templates, parse_kinds=kinds)
+    failures = list(e.scoreboard.errors[:10])
+    if any(result["lane_order_errors"]):
+        failures.append(f"frames out of port order: {result['lane_order_errors']}")
+    expected = result["good_frames"] + result.get("parse_error_frames_out", 0)
+    if result["egress_frames"] != expected:
+        failures.append(f"{result['egress_frames']} frames out for {result['good_frames']} good frames and "
+                        f"{result.get('parse_error_frames_out', 0)} that their parse error forwards or punts")
+    parse_dropped = result.get("parse_error_frames_dropped", 0)
+    if result["buffer_drops"] or result["ingress_stalls"] or result["tx_drops"] != parse_dropped:
+        failures.append(f"{result['buffer_drops']} frames dropped for buffer space, {result['ingress_stalls']} "
+                        f"ingress stalls, {result['tx_drops']} egress drops for {parse_dropped} drop tokens")
+    drawn = result.get("kinds_drawn", {})
+    mac_bad = sum(count for kind, count in drawn.items() if kind in mac.MALFORMED_KINDS)
+    if result["rx_drops"] != mac_bad:
+        failures.append(f"{result['rx_drops']} receive drops counted for {mac_bad} MAC-level bad frames")
+    for kind, (_, code, _) in EIGHT_STEP_ERRORS.items():
+        if bad_fraction and result["parse_errors"][code] != drawn[kind]:
+            failures.append(f"PERR[{code}] = {result['parse_errors'][code]} for {drawn[kind]} {kind} frames")
+    conclude(dut, name, name, result, failures,
+             latency_over("good eight-step frames", budgeted, result["stages"]))
+
+
+@cocotb.test()
+async def line_rate_eight_step_latency(dut):
+    """Eight-step frames at one frame per cycle on four ports through every stage, each within
+    200 cycles of its accepted EOP."""
+    await eight_step_line_rate(dut, "line_rate_eight_step_latency", 0.0, 43)
+
+
+@cocotb.test()
+async def line_rate_eight_step_latency_bad_frames(dut):
+    """As line_rate_eight_step_latency with one frame in ten bad at the MAC level or ending in a
+    parse error (dropped, punted or forwarded by its policy)."""
+    await eight_step_line_rate(dut, "line_rate_eight_step_latency_bad_frames", 0.1, 44)
+
+
+JUMBO_MIX_FRAMES = 1200
+JUMBO_SHARE = 0.03
+JUMBO_MIX_LENGTHS = (2000, 9000)
+
+
+def jumbo_mix_schedule(rng, templates, count):
+    """(start cycle, frame) of one port at the 100GbE byte rate: 64-byte templates and a share of
+    eight-step frames of 2,000 to 9,000 bytes."""
+    schedule = []
+    line_bytes = rng.randrange(200)
+    for _ in range(count):
+        if rng.random() < JUMBO_SHARE:
+            frame = udp_stack(rng, length=rng.randint(*JUMBO_MIX_LENGTHS))
+        else:
+            frame = rng.choice(templates)
+        schedule.append((int(line_bytes / LINE_BYTES_PER_CYCLE), frame))
+        line_bytes += len(frame) + LINE_OVERHEAD
+    return schedule
+
+
+def lane_held(frames, eops):
+    """Per egress frame of one lane, whether the lane held it back, from the egress alone.
+
+    A frame is held when it started within LANE_SLACK cycles of the last beat of the frame before
+    it and that frame was held too or took more cycles on the lane than the two frames' EOPs were
+    apart, or when the frame LANE_CREDITS places ahead of it had not sent its last beat by its
+    EOP, so that its port had no lane credit for it. A frame that is not held found its lane idle.
+    """
+    held = []
+    for n, (frame, eop) in enumerate(zip(frames, eops)):
+        behind = False
+        if n:
+            before = frames[n - 1]
+            if frame.sof_cycle <= before.eop_cycle + 1 + LANE_SLACK:
+                behind = held[-1] or before.eop_cycle + 1 - before.sof_cycle > eop - eops[n - 1]
+        credit_wait = n >= LANE_CREDITS and frames[n - LANE_CREDITS].eop_cycle >= eop
+        held.append(behind or credit_wait)
+    return held
+
+
+@cocotb.test()
+async def jumbo_mix_eight_step_latency(dut):
+    """Four ports at the 100GbE byte rate with 64-byte eight-step frames and 3% of eight-step
+    frames of 2,000 to 9,000 bytes: every frame that finds its lane idle (lane_held) leaves
+    within 200 cycles of its accepted EOP, and the latency of every frame is reported."""
+    e, templates = await bring_up_eight_steps(dut, 45, 400000)
+    rng = random.Random(45)
+    schedules = [jumbo_mix_schedule(rng, templates, JUMBO_MIX_FRAMES) for _ in range(4)]
+    await feed_schedules(e, schedules)
+    e.harness.extend(max(schedule[-1][0] for schedule in schedules) + 100000)
+    rx, perr, tx = await settle(e)
+
+    failures = list(e.scoreboard.errors[:10])
+    rows = []
+    for port, schedule in enumerate(schedules):
+        eops, frames = e.sources[port].eop_cycles, e.sinks[port].frames
+        if not len(eops) == len(frames) == len(schedule):
+            failures.append(f"port {port}: {len(schedule)} frames sent, {len(eops)} EOPs, {len(frames)} out")
+            continue
+        for (_, frame), eop, out, held in zip(schedule, eops, frames, lane_held(frames, eops)):
+            rows.append({"jumbo": len(frame) > 64, "held": held, "latency": out.sof_cycle - eop})
+
+    def figures(selected):
+        return latency_figures([row["latency"] for row in selected]) if selected else None
+
+    idle = [row for row in rows if not row["held"]]
+    result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "frames": len(rows),
+              "jumbo_frames": sum(row["jumbo"] for row in rows), "all": figures(rows),
+              "lane_idle": figures(idle), "lane_held": figures([row for row in rows if row["held"]]),
+              "jumbo_lane_idle": figures([row for row in idle if row["jumbo"]]),
+              "short_lane_idle": figures([row for row in idle if not row["jumbo"]]),
+              "lane_order_errors": lane_order_errors(e),
+              "rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()), "parse_errors": sum(perr.values())}
+    if any(result["lane_order_errors"]):
+        failures.append(f"frames out of port order: {result['lane_order_errors']}")
+    if result["rx_drops"] or result["tx_drops"] or result["parse_errors"]:
+        failures.append(f"{result['rx_drops']} receive drops, {result['tx_drops']} egress drops, "
+                        f"{result['parse_errors']} parse errors")
+    if len(idle) < len(rows) // 2:
+        failures.append(f"only {len(idle)} of {len(rows)} frames found their lane idle")
+    conclude(dut, "jumbo_mix_eight_step_latency", "eight-step latency beside jumbo frames", result, failures,
+             latency_over("eight-step frames that found their lane idle", [row["latency"] for row in idle],
+                          result["stages"]))
+
+
+COMMITS = 21
+PARSE_COMMIT = 10
+FEED_DEPTH = 8
+COMMIT_LEAD = 400
+
+
+def hidden_labels():
+    """Header ids with the second and the third MPLS label left out of the egress frame."""
+    ids = graph.header_ids()
+    for name in ("mpls1", "mpls2"):
+        first, length, _ = graph.IMAGE[name]
+        ids[first:first + length] = [graph.UNUSED_ID] * length
+    return ids
+
+
+def hdr_id_entry(ids, index):
+    return sum(ids[16 * index + i] << (HDR_ID_BITS * i) for i in range(16))
+
+
+def commit_changes(fw, stages, number):
+    """The shadow writes ahead of commit `number`: the miss action of one stage with a new
+    identification addend, the header id entries of the second and the third label, which
+    alternate between emitting and leaving out those labels, and in PARSE_COMMIT the UDP entry
+    with the mark of the last parse step."""
+    stage = number % stages
+    fw.action_word(stage, STEP_MISS, stage_word(stage, stages, STEP_MISS, id_add=number + 1))
+    ids = hidden_labels() if number % 2 == 0 else graph.header_ids()
+    for index in {graph.IMAGE[name][0] // 16 for name in ("mpls1", "mpls2")}:
+        fw.cfg_write(enc.CFG_DEPARSE_HDR_ID, index, hdr_id_entry(ids, index))
+    if number == PARSE_COMMIT:
+        for index, fields in enumerate(graph.entries()):
+            if fields["value_state"] == graph.UDP and fields.get("accept"):
+                mark = (1, 1, P.B(MARK_LAST_STEP))
+                fw.parser_entry(1 + index, **{**fields, "extracts": fields["extracts"] + [mark]})
+
+
+async def feed_in_step(e, templates, rng, stop):
+    """A tagged template every four cycles on every port, the ports in step, until stop is set."""
+    serial = 0
+    while not stop["now"]:
+        for source in e.sources:
+            source.send(mac.good(tagged(rng.choice(templates), serial % 2**16)), gap=LINE_RATE_CYCLES - 2)
+        serial += 1
+        while len(e.sources[0].queue) >= FEED_DEPTH and not stop["now"]:
+            await e.harness.cycles(LINE_RATE_CYCLES * FEED_DEPTH // 2)
+
+
+@cocotb.test()
+async def commits_at_line_rate(dut):
+    """Commits in a row under one 64-byte eight-step frame per cycle on four ports: firmware
+    changes an action word and two header id entries, commits, polls STATUS until the commit
+    has drained and commits again. No frame is dropped, every frame is processed with the
+    configuration of its epoch, every old-epoch frame is admitted before every frame of the
+    next epoch, and every frame leaves within 200 cycles of its accepted EOP."""
+    e, templates = await bring_up_eight_steps(dut, 46, 400000)
+    use_tags(e)
+    rng = random.Random(46)
+    stages = e.params["NUM_STAGES"]
+    stop = {"now": False}
+    e.harness.extend(2000000)
+    feeder = cocotb.start_soon(feed_in_step(e, templates, rng, stop))
+    await e.harness.cycles(COMMIT_LEAD)
+    commits = []
+    for number in range(COMMITS):
+        await setups.load(e.lgs, commit_changes, stages, number)
+        issued = e.harness.cycle
+        epoch = await e.lgs.commit()
+        answered = e.harness.cycle
+        await e.lgs.wait_commit_done()
+        commits.append({"epoch": epoch, "issued": issued, "answered": answered, "drained": e.harness.cycle})
+    await e.harness.cycles(COMMIT_LEAD)
+    stop["now"] = True
+    await feeder
+    rx, perr, tx = await settle(e)
+
+    # epochs in the order of admission
+    slots = sorted((slot for slot in e.monitor.slots if slot.kind in FRAME_SLOTS), key=lambda slot: slot.ts_ingress)
+    offset = slots[-1].cycle - slots[-1].ts_pipe
+    switches = [(a, b) for a, b in zip(slots, slots[1:]) if a.epoch != b.epoch]
+    sent = sum(len(source.eop_cycles) for source in e.sources)
+    lengths = {}
+    for sink in e.sinks:
+        for frame in sink.frames:
+            lengths[len(frame.data)] = lengths.get(len(frame.data), 0) + 1
+    sessions = sum(1 for sink in e.sinks for frame in sink.frames if frame.user["mirror_session"] not in (0, TCAM_DATA))
+    latencies = [v for _, _, v in e.scoreboard.latency]
+    result = {"stages": stages, "limit": LATENCY_LIMIT, "commits": len(commits), "frames": sent,
+              "egress_frames": sum(len(sink.frames) for sink in e.sinks),
+              "commit_cycles": [c["drained"] - c["issued"] for c in commits],
+              "admission_gaps_at_switch": [b.ts_ingress - a.ts_ingress for a, b in switches],
+              "egress_lengths": lengths, "frames_marked_session": sessions,
+              "rx_drops": sum(rx.values()), "tx_drops": sum(tx.values()), "parse_errors": sum(perr.values()),
+              "lane_order_errors": lane_order_errors(e), "latency": latency_figures(latencies)}
+
+    failures = list(e.scoreboard.errors[:10])
+    if result["egress_frames"] != sent or result["rx_drops"] or result["tx_drops"] or result["parse_errors"]:
+        failures.append(f"{result['egress_frames']} of {sent} frames out, {result['rx_drops']} dropped at the "
+                        f"ports, {result['tx_drops']} at the egress, {result['parse_errors']} parse errors")
+    if any(result["lane_order_errors"]):
+        failures.append(f"frames out of port order: {result['lane_order_errors']}")
+    if [c["epoch"] for c in commits] != list(range(2, 2 + COMMITS)):
+        failures.append(f"commits answered epochs {[c['epoch'] for c in commits]}")
+    if len(switches) != len(commits):
+        failures.append(f"{len(switches)} epoch changes in the order of admission for {len(commits)} commits")
+    for commit, (_, first) in zip(commits, switches):
+        if first.epoch != commit["epoch"] & 1 or not commit["issued"] < first.ts_ingress + offset < commit["drained"]:
+            failures.append(f"epoch {commit['epoch']}, committed in cycles {commit['issued']} to "
+                            f"{commit['drained']}: first admission of epoch bit {first.epoch} in cycle "
+                            f"{first.ts_ingress + offset}")
+    if len(lengths) < 2 or not sessions:
+        failures.append(f"egress lengths {lengths} and {sessions} frames with the mirror session of the new "
+                        "parse entry, so the frames of some epochs went unchecked")
+    conclude(dut, "commits_at_line_rate", "commits at line rate", result, failures,
+             latency_over("frames", latencies, stages))

@@ -50,3 +50,10 @@ def test_cuckoo_inserts():
 @LONG
 def test_sim_speed():
     run_top("tb_targets", "top_s8", testcase="sim_speed")
+
+
+@LONG
+@pytest.mark.parametrize("testcase", ["line_rate_eight_step_latency", "line_rate_eight_step_latency_bad_frames",
+                                      "jumbo_mix_eight_step_latency", "commits_at_line_rate"])
+def test_eight_step_latency(testcase):
+    run_top("tb_targets", "top_s8", testcase=testcase)
