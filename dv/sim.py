@@ -245,6 +245,11 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
         plusargs = [*plusargs, f"+lgs_mutant={mutant}"]
         cases = f"{cases}_{mutant}"
     results = build_dir / f"results_{test_module}_{cases}_{seed}.xml"
+
+    # cocotb's runner selects a named case by suffix, so `latency` would also run every case whose
+    # name ends in it; the filter below matches whole names
+    names = testcase.split(",") if isinstance(testcase, str) else testcase
+    test_filter = None if names is None else r"\.(" + "|".join(re.escape(n.strip()) for n in names) + ")$"
     if coverage_on():
         COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
         data = COVERAGE_DATA / f"{build_name}.{test_module}.{cases}.{seed}.dat"
@@ -259,7 +264,7 @@ def run(toplevel, filelists, test_module, test_dir, build_name, parameters=None,
             build_dir=build_dir,
             test_dir=test_dir,
             seed=seed,
-            testcase=testcase,
+            test_filter=test_filter,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}", *plusargs],
             extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir)]),
                        "LGS_HIER_BLOCKS": " ".join(hier_blocks(build_dir))},

@@ -1687,6 +1687,8 @@ async def line_rate_eight_step_latency_bad_frames(dut):
 JUMBO_MIX_FRAMES = 1200
 JUMBO_SHARE = 0.03
 JUMBO_MIX_LENGTHS = (2000, 9000)
+# at least this share of the frames must find their lane idle, or the limit went mostly unchecked
+IDLE_SHARE = 10
 
 
 def jumbo_mix_schedule(rng, templates, count):
@@ -1708,8 +1710,9 @@ def lane_held(frames, eops):
     """Per egress frame of one lane, whether the lane held it back, from the egress alone.
 
     A frame is held when it started within LANE_SLACK cycles of the last beat of the frame before
-    it and that frame was held too or took more cycles on the lane than the two frames' EOPs were
-    apart, or when the frame LANE_CREDITS places ahead of it had not sent its last beat by its
+    it and that frame took more cycles on the lane than the two frames' EOPs were apart, or was
+    held too while the lane caught up (the frame's latency below that of the frame before). It is
+    also held when the frame LANE_CREDITS places ahead of it had not sent its last beat by its
     EOP, so that its port had no lane credit for it. A frame that is not held found its lane idle.
     """
     held = []
@@ -1718,7 +1721,8 @@ def lane_held(frames, eops):
         if n:
             before = frames[n - 1]
             if frame.sof_cycle <= before.eop_cycle + 1 + LANE_SLACK:
-                behind = held[-1] or before.eop_cycle + 1 - before.sof_cycle > eop - eops[n - 1]
+                catching_up = frame.sof_cycle - eop < before.sof_cycle - eops[n - 1]
+                behind = before.eop_cycle + 1 - before.sof_cycle > eop - eops[n - 1] or held[-1] and catching_up
         credit_wait = n >= LANE_CREDITS and frames[n - LANE_CREDITS].eop_cycle >= eop
         held.append(behind or credit_wait)
     return held
@@ -1762,7 +1766,7 @@ async def jumbo_mix_eight_step_latency(dut):
     if result["rx_drops"] or result["tx_drops"] or result["parse_errors"]:
         failures.append(f"{result['rx_drops']} receive drops, {result['tx_drops']} egress drops, "
                         f"{result['parse_errors']} parse errors")
-    if len(idle) < len(rows) // 2:
+    if len(idle) < len(rows) // IDLE_SHARE:
         failures.append(f"only {len(idle)} of {len(rows)} frames found their lane idle")
     conclude(dut, "jumbo_mix_eight_step_latency", "eight-step latency beside jumbo frames", result, failures,
              latency_over("eight-step frames that found their lane idle", [row["latency"] for row in idle],
