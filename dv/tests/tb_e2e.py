@@ -21,7 +21,7 @@ from env.traffic import KINDS, FrameMaker
 from lgsmodel.exact import key_for_slots
 from lgsmodel.ingress import RX_KEEP_LAST
 from tb_targets import INSERT_LIMIT, INSERT_PATH, Handshakes, timed_insert
-from tests.cases import parse_budget, vxlan_checksums, vxlan_rewrite
+from tests.cases import parse_budget, unsent_checksums, vxlan_checksums, vxlan_rewrite
 
 WATCHDOG = 600000
 # AXI4-Lite writes of one descriptor, with margin
@@ -245,10 +245,11 @@ async def commit_with_packets_in_stages(dut):
     packets are still in them; no frame is lost and every frame is processed by one epoch from
     the parser to the egress.
 
-    The parser pauses admission only until its own old-epoch frames have left it, so the
-    packets around the switch are frames of one or two steps on every port, which leave the
-    parser soonest after their admission. Each stage changes the egress queue with both
-    epochs, so a packet that read one stage with each epoch leaves with a queue of neither.
+    Admission goes on through the switch, and the packets around it are frames of one or two
+    steps on every port, which leave the parser soonest after their admission, so that the
+    epochs meet at the parser output as they do at admission. Each stage changes the egress
+    queue with both epochs, so a packet that read one stage with each epoch leaves with a queue
+    of neither.
     """
     e = Env(dut, WATCHDOG, seed=30)
     await e.start()
@@ -1072,3 +1073,88 @@ async def vxlan_checksum_rewrites(dut):
     assert min(seen.values()) >= 10, f"modes seen {seen}"
     assert all(zero_kept) and all(zero_sent_ffff) and tcp_zero, "zero checksum rules not all exercised"
     assert ipv6 and options, "no IPv6 outer header or no IPv4 options"
+
+
+# frames of each run of the checksum cases over unsent image bytes
+UNSENT_FRAMES = 160
+
+
+def l4_checks(original, data):
+    """Problems of the TCP or UDP checksum of an egress frame, dissected by scapy."""
+    packet = Ether(data)
+    layer = unsent_checksums.l4_layer(packet)
+    arrived = unsent_checksums.l4_layer(Ether(original))
+    if layer is None or type(layer) is not type(arrived):
+        return ["the TCP or UDP header of the arriving frame is missing"], None
+    name = type(layer).__name__
+    rebuilt = unsent_checksums.l4_rebuilt_checksum(packet)
+    problems = []
+    if layer.chksum != rebuilt:
+        problems.append(f"{name} checksum {layer.chksum:#06x} does not verify, scapy computes {rebuilt:#06x}")
+    if layer.chksum != arrived.chksum:
+        problems.append(f"{name} checksum {layer.chksum:#06x}, the frame arrived with {arrived.chksum:#06x}")
+    return problems, (name, IP in packet)
+
+
+async def unsent_checksum_case(dut, absent_headers, seed):
+    """Every stage writes a tail word that no sent header holds; every egress frame must be the
+    arriving frame, its checksum verified by scapy, and equal to the model's."""
+    e = Env(dut, WATCHDOG, seed=seed)
+    await e.start()
+    stages = e.params["NUM_STAGES"]
+    await setups.load(e.lgs, unsent_checksums.program, stages, absent_headers)
+    await e.lgs.wait_commit_done()
+    rng = random.Random(seed)
+    for port, frame in unsent_checksums.traffic(rng, UNSENT_FRAMES):
+        e.sources[port].send(mac.good(frame), gap=rng.randrange(3))
+    await e.scoreboard.drain()
+
+    failures = []
+    checked = not_verified = not_kept = changed = 0
+    kinds = {}
+    for port in PORTS:
+        sent = [i for i in e.model.egress[port] if e.model.packets[i].egress.sent]
+        frames = e.sinks[port].frames
+        if len(frames) != len(sent):
+            failures.append(f"lane {port}: {len(frames)} frames, model sent {len(sent)}")
+        for pkt_id, frame in zip(sent, frames):
+            original = e.model.packets[pkt_id].frame
+            problems, kind = l4_checks(original, frame.data)
+            checked += 1
+            kinds[kind] = kinds.get(kind, 0) + 1
+            not_verified += any("does not verify" in text for text in problems)
+            not_kept += any("arrived with" in text for text in problems)
+            if frame.data != original:
+                changed += 1
+                problems.append("bytes differ from the arriving frame")
+            if problems and len(failures) < 10:
+                failures.append(f"lane {port} packet {pkt_id}: " + "; ".join(problems))
+    dut._log.info("%d stages, absent headers %s: %d egress frames by kind %s, %d with a TCP or UDP checksum "
+                  "that does not verify, %d with one unlike the arriving frame's, %d changed", stages,
+                  absent_headers, checked, kinds, not_verified, not_kept, changed)
+    if not_verified or not_kept or changed:
+        failures.insert(0, f"{not_verified} of {checked} egress frames with a TCP or UDP checksum that does not "
+                           f"verify, {not_kept} unlike the arriving frame's, {changed} changed")
+    try:
+        await e.finish()
+    except AssertionError as failure:
+        failures.append(f"scoreboard: {str(failure)[:3000]}")
+    if checked != UNSENT_FRAMES:
+        failures.append(f"{checked} of {UNSENT_FRAMES} frames checked")
+    if len(kinds) != 4:
+        failures.append(f"egress frames by kind {kinds}, the traffic needs TCP and UDP over IPv4 and IPv6")
+    assert not failures, "\n".join(failures)
+
+
+@cocotb.test()
+async def checksums_over_unsent_bytes(dut):
+    """Each stage sets one of W59 to W63, image bytes under a header that no parse entry marks
+    valid; TCP and UDP checksums over IPv4 and IPv6 leave unchanged."""
+    await unsent_checksum_case(dut, absent_headers=False, seed=71)
+
+
+@cocotb.test()
+async def checksums_over_absent_headers(dut):
+    """Besides the tail words, stage 0 writes the image bytes of the L4 and IP headers that the
+    frame does not have (the UDP bytes of a TCP frame inside its checksum region)."""
+    await unsent_checksum_case(dut, absent_headers=True, seed=72)

@@ -1565,8 +1565,8 @@ async def action_copies_during_commit(dut):
                   len(planted) - doubles_planted, doubles_planted)
 
     # A scrub slot in every cycle puts a read of each stage on both edges of the load.
-    # The scrubber stops once the last stage has read past the load, because the parser
-    # cannot drain for the switch while scrub slots take every cycle.
+    # The scrubber stops once the last stage has read past the load, because no frame leaves
+    # the parser while scrub slots take every cycle, so the old epoch could not drain.
     traffic = Traffic(e, frames, 53)
     cocotb.start_soon(traffic.run())
     await e.harness.cycles(100)

@@ -412,13 +412,15 @@ STORE_BACKLOG = 8
 OLD_QUEUE = 3
 NEW_QUEUE = 5
 LONG_PARSE_CYCLES = 3 * 24
+# old-epoch admissions ahead of the switch whose gaps bound the gap at the switch, in cycles
+GAP_WINDOW = 1000
 
 
 @cocotb.test()
 async def commit_with_store_backlog(dut):
     """A commit while budget-exhausting old-epoch frames are parsed and finished ones wait in
-    the reorder stores: every frame is parsed, processed and sent with the configuration of its
-    own epoch, and none is lost.
+    the reorder stores: admission goes on through the switch, every frame is parsed, processed
+    and sent with the configuration of its own epoch, and none is lost.
 
     The two configurations differ in the parser (an accepted probe skips two more bytes, and
     the drop probe's errors are punted) and in stage 0 (the egress queue).
@@ -453,6 +455,8 @@ async def commit_with_store_backlog(dut):
     last_old = max(slot.ts_ingress for slot in old)
     first_new = min(slot.ts_ingress for slot in new)
     in_flight = [slot for slot in old if slot.ts_pipe >= last_old]
+    admitted = sorted(slot.ts_ingress for slot in old if slot.ts_ingress >= last_old - GAP_WINDOW)
+    usual_gap = max(b - a for a, b in zip(admitted, admitted[1:]))
     parsing = [slot for slot in in_flight if slot.ts_pipe + 1 - slot.ts_ingress > LONG_PARSE_CYCLES]
     waiting = [slot for slot in old if slot.ts_pipe > first_new]
     longest = max(slot.ts_pipe + 1 - slot.ts_ingress for slot in in_flight)
@@ -460,9 +464,10 @@ async def commit_with_store_backlog(dut):
     last_old_out = max(slot.ts_pipe for slot in old)
     offset = frames_out[0].cycle - frames_out[0].ts_pipe
     figures.update(commit_written_cycle=commit_cycle, last_old_admitted=last_old + offset,
-                   first_new_admitted=first_new + offset, pause_cycles=first_new - last_old,
-                   longest_in_flight_parse_cycles=longest, old_in_flight_at_pause=len(in_flight),
-                   old_long_frames_at_pause=len(parsing), old_released_after_first_new=len(waiting),
+                   first_new_admitted=first_new + offset, switch_gap_cycles=first_new - last_old,
+                   longest_gap_before_cycles=usual_gap, longest_in_flight_parse_cycles=longest,
+                   old_in_flight_at_switch=len(in_flight), old_long_frames_at_switch=len(parsing),
+                   old_released_after_first_new=len(waiting),
                    slowest_port=slowest.port, slowest_released=slowest.ts_pipe + offset,
                    old_released_after_slowest=sum(1 for slot in old if slot.ts_pipe > slowest.ts_pipe),
                    last_old_released=last_old_out + offset,
@@ -476,13 +481,15 @@ async def commit_with_store_backlog(dut):
         if sum(1 for a, b in zip(order, order[1:]) if a != b) != 1:
             failures.append(f"port {port}: the epoch bit does not change exactly once along the port")
     if not parsing:
-        failures.append("no long old-epoch frame was being parsed when admission paused")
+        failures.append("no long old-epoch frame was being parsed when the epoch switched")
     if len(waiting) < STORE_BACKLOG:
         failures.append(f"{len(waiting)} old-epoch frames left the parser after the first new-epoch admission, "
                         f"the case needs {STORE_BACKLOG} or more")
-    if first_new - last_old > longest:
-        failures.append(f"admission paused {first_new - last_old} cycles, the longest frame in flight took "
-                        f"{longest} cycles to parse")
+    # the parser keeps a bank of its configuration per epoch, so the switch adds no gap to admission
+    if first_new - last_old > usual_gap:
+        failures.append(f"{first_new - last_old} cycles from the last old-epoch admission to the first new-epoch "
+                        f"one, above the longest gap of {usual_gap} between old-epoch admissions in the "
+                        f"{GAP_WINDOW} cycles before")
 
     # each egress frame carries the queue of its own epoch
     epochs = {(slot.port, slot.ts_ingress): slot.epoch for slot in frames_out}

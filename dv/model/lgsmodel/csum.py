@@ -13,14 +13,26 @@ def ones_sum(data, start=0):
     return s
 
 
-def region_sum(image, start, skip=None):
-    """Sum of image bytes from start to the end, with the two bytes at skip counted as zero."""
+def region_sum(image, start, skip=None, sent=None):
+    """Sum of image bytes from start to the end, with the two bytes at skip counted as zero.
+
+    With sent given (a flag per image byte), a byte whose flag is clear counts as zero too.
+    """
     data = bytearray(image[start:])
+    if sent is not None:
+        for k in range(start, len(image)):
+            if not sent[k]:
+                data[k - start] = 0
     if skip is not None:
         for k in (skip, skip + 1):
             if start <= k < len(image):
                 data[k - start] = 0
     return ones_sum(data)
+
+
+def sent_bytes(hdr_id, hdr_valid):
+    """Per image byte, whether its header is valid, so that the deparser emits it."""
+    return [bool(hdr_valid >> header & 1) for header in hdr_id]
 
 
 def ipv4_header_checksum(header):

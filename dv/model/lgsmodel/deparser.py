@@ -1,7 +1,7 @@
 from dataclasses import dataclass
 
 from . import phv as P
-from .csum import ipv4_header_checksum, l4_update, ones_add, ones_sum, region_sum
+from .csum import ipv4_header_checksum, l4_update, ones_add, ones_sum, region_sum, sent_bytes
 from .fields import Layout, get
 
 HDR_ID_BITS = 6
@@ -77,7 +77,8 @@ def _put_word(image, at, value):
             image[at + k] = byte
 
 
-def apply_checksums(image, levels):
+def apply_checksums(image, levels, sent=None):
+    """The image with both checksum steps applied; sent flags the image bytes that are emitted."""
     image = bytearray(image)
 
     # both ipv4 checksums from the incoming image; the inner one is written last
@@ -97,7 +98,7 @@ def apply_checksums(image, levels):
             continue
         at = record.l4_off + (16 if record.l4_kind == 1 else 6)
         hc = ((image[at] if at < P.IMAGE_BYTES else 0) << 8) | (image[at + 1] if at + 1 < P.IMAGE_BYTES else 0)
-        new_sum = ones_add(_address_sum(image, record), region_sum(image, record.l4_off, at))
+        new_sum = ones_add(_address_sum(image, record), region_sum(image, record.l4_off, at, sent))
         value = l4_update("tcp" if record.l4_kind == 1 else "udp", hc, record.l4_sum, new_sum)
         _put_word(image, at, value)
     return bytes(image)
@@ -117,7 +118,7 @@ def deparse(cfg, kind, phv, meta, frame):
     drop, mirror = flags & 1, (flags >> 1) & 1
     if drop and not mirror:
         return Egress(lane, drop=TX_DROP_ACTION, perr=meta.perr, kind=kind)
-    image = apply_checksums(phv.image(), meta.csum)
+    image = apply_checksums(phv.image(), meta.csum, sent_bytes(cfg.hdr_id, meta.hdr_valid))
     header = bytes(image[k] for k in range(P.IMAGE_BYTES) if meta.hdr_valid >> cfg.hdr_id[k] & 1)
     if not header:
         return Egress(lane, drop=TX_DROP_ACTION, perr=meta.perr, kind=kind)

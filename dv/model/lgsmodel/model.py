@@ -176,10 +176,21 @@ class Config:
         return views[("stage", number)]
 
 
-def hidden_writes(deparser_cfg, parsed, final, hdr_valid):
-    """An action changed an image byte that is not emitted; the checksums still count it."""
-    return any(parsed[k] != final[k] and not hdr_valid >> deparser_cfg.hdr_id[k] & 1
-               for k in range(P.IMAGE_BYTES))
+def hidden_writes(deparser_cfg, parsed, final, meta):
+    """An action changed an image byte that is not emitted but that a checksum still counts.
+
+    The L4 region sums leave out the bytes that are not sent, while the IPv4 header checksum
+    and the address sum of an L4 checksum take their bytes whether or not they are sent.
+    """
+    counted = set()
+    for record in meta.csum:
+        if record.ip_kind == 1:
+            counted.update(range(record.ip_off, record.ip_off + 4 * (parsed[record.ip_off] & 0xF)))
+        if record.l4_kind and record.ip_kind:
+            first, size = (12, 8) if record.ip_kind == 1 else (8, 32)
+            counted.update(range(record.ip_off + first, record.ip_off + first + size))
+    return any(parsed[k] != final[k] and not meta.hdr_valid >> deparser_cfg.hdr_id[k] & 1
+               for k in counted if k < P.IMAGE_BYTES)
 
 
 def load_place(read, pulse):
@@ -385,7 +396,9 @@ class Model:
             drain.packets += pkt.epoch == drain.old_bit
 
         bank = pkt.epoch
-        result = parse(self.config.parser(bank), pkt.frame, pkt.port, pkt.ts_ingress, pkt.epoch)
+        deparser_cfg = self.config.deparser(bank)
+        result = parse(self.config.parser(bank), pkt.frame, pkt.port, pkt.ts_ingress, pkt.epoch,
+                       hdr_id=deparser_cfg.hdr_id)
         meta, phv = result.meta, result.phv
         meta.ts_pipe = pkt.ts_pipe
         if result.perr != P.PERR_NONE:
@@ -398,9 +411,8 @@ class Model:
                 st.trace = None
                 self.ecc.record(st.faults.take_events())
         pkt.phv, pkt.meta = phv, meta
-        deparser_cfg = self.config.deparser(bank)
         pkt.egress = deparse(deparser_cfg, meta.kind, phv, meta, pkt.frame)
-        pkt.hidden_writes = hidden_writes(deparser_cfg, result.phv.image(), phv.image(), meta.hdr_valid)
+        pkt.hidden_writes = hidden_writes(deparser_cfg, result.phv.image(), phv.image(), meta)
         if not pkt.egress.sent:
             self.tx_drops[pkt.port][pkt.egress.drop] += 1
         self.egress[pkt.port].append(pkt.id)

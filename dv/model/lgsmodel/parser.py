@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 from . import phv as P
-from .csum import ones_add, ones_sum, region_sum
+from .csum import ones_add, ones_sum, region_sum, sent_bytes
 from .fields import Layout
 
 PARSE_ENTRIES = 128
@@ -118,7 +118,13 @@ class _Frame:
         return ones_sum(bytes(self.byte(start + k) for k in range(nbytes)))
 
 
-def parse(cfg, frame, port, ts_ingress=0, epoch=0):
+def parse(cfg, frame, port, ts_ingress=0, epoch=0, hdr_id=None):
+    """Parse one frame with cfg.
+
+    hdr_id lists the deparser's header id of every image byte for the frame's epoch. The L4
+    sums then count only the image bytes that the valid headers of the parse would send.
+    Without it every image byte counts, which is enough for callers that want the slot kind.
+    """
     frame = bytes(frame)
     win = _Frame(frame)
     limit = win.limit
@@ -231,12 +237,13 @@ def parse(cfg, frame, port, ts_ingress=0, epoch=0):
             perr = P.PERR_BUDGET
             break
 
-    # l4 sums over the finished image, each without its own checksum field
+    # l4 sums over the sent bytes of the finished image, each without its own checksum field
     image = phv.image()
+    sent = None if hdr_id is None else sent_bytes(hdr_id, meta.hdr_valid)
     for number, record in enumerate(meta.csum):
         if record.l4_kind:
             skip = record.l4_off + (16 if record.l4_kind == 1 else 6)
-            record.l4_sum = ones_add(addr_sum[number], region_sum(image, record.l4_off, skip))
+            record.l4_sum = ones_add(addr_sum[number], region_sum(image, record.l4_off, skip, sent))
         else:
             record.l4_sum = 0
     meta.payload_off = cursor

@@ -10,7 +10,8 @@ from lgsmodel import Model, Recorder, encoder as enc, phv as P
 from lgsmodel.parser import parse
 from test_stateful import Rfc2698
 from tests.cases import basic_graph as G
-from tests.cases import ecmp, meter_classes, parse_budget, random_program, syn_counter, vxlan_acl, vxlan_rewrite
+from tests.cases import (ecmp, meter_classes, parse_budget, random_program, syn_counter, unsent_checksums, vxlan_acl,
+                         vxlan_rewrite)
 
 MAC = dict(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 
@@ -22,7 +23,8 @@ def configured(case):
 
 
 def test_every_program_encodes_and_is_accepted():
-    for case in (G, vxlan_acl, syn_counter, meter_classes, ecmp, random_program, vxlan_rewrite, parse_budget):
+    for case in (G, vxlan_acl, syn_counter, meter_classes, ecmp, random_program, vxlan_rewrite, parse_budget,
+                 unsent_checksums):
         assert case.DESCRIPTION.strip()
         rec = Recorder()
         case.program(rec)
@@ -178,3 +180,26 @@ def test_random_program_is_reproducible_and_reaches_every_table():
     assert sources == {"exact", "tcam", "default"}
     assert [p.egress.data for p in runs[0]] == [p.egress.data for p in runs[1]]
     assert any(p.egress.sent and p.egress.data != p.frame for p in runs[0])
+
+
+def test_unsent_checksums():
+    """Every frame leaves unchanged, its TCP or UDP checksum verified by scapy, at two and eight
+    stages and with the writes of absent headers."""
+    for stages, absent in ((2, False), (2, True), (8, False), (8, True)):
+        m = Model(num_stages=stages)
+        unsent_checksums.program(m.fw, stages, absent_headers=absent)
+        rng = random.Random(stages + absent)
+        kinds = set()
+        for port, frame in unsent_checksums.traffic(rng, 80):
+            pkt = m.packet(port, frame)
+            assert not pkt.hidden_writes
+            assert pkt.egress.data == frame, (stages, absent, Ether(frame).summary())
+            packet = Ether(pkt.egress.data)
+            layer = unsent_checksums.l4_layer(packet)
+            assert layer.chksum == unsent_checksums.l4_rebuilt_checksum(packet)
+            tail = [pkt.phv.get(P.W(unsent_checksums.TAIL_WORD + k)) for k in range(unsent_checksums.TAIL_WORDS)]
+            assert all(tail[:min(stages, unsent_checksums.TAIL_WORDS)])
+            if absent:
+                assert any(pkt.phv.get(P.W(w)) for w in (10, 12, 15, 16, 25, 28, 29, 30, 31))
+            kinds.add((type(layer).__name__, IP in packet))
+        assert len(kinds) == 4, kinds

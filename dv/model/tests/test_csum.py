@@ -104,3 +104,27 @@ def test_udp_from_ffff_and_zero():
 def test_tcp_zero_result_kept():
     assert csum.l4_update("tcp", 0x0000, 0x1234, 0x1234) == 0x0000
     assert csum.rfc1624_update(0xFFFE, 0x0001, 0x0000) == 0x0000
+
+
+def test_region_sum_leaves_out_unsent_bytes():
+    rng = random.Random(8)
+    for _ in range(200):
+        image = bytes(rng.randrange(256) for _ in range(256))
+        sent = [rng.random() < 0.7 for _ in range(256)]
+        start = rng.randrange(256)
+        skip = start + rng.randrange(0, 40)
+        masked = bytearray(b if flag else 0 for b, flag in zip(image, sent))
+        assert csum.region_sum(image, start, skip, sent) == csum.region_sum(masked, start, skip)
+    # an odd start keeps the word pairs of the image
+    image = bytearray(256)
+    image[3], image[4] = 0x12, 0x34
+    sent = [k != 4 for k in range(256)]
+    assert csum.region_sum(image, 3, None, sent) == 0x1200
+    assert csum.region_sum(image, 3, None, [True] * 256) == 0x1234
+    assert csum.region_sum(image, 3, 3, sent) == 0
+
+
+def test_sent_bytes_follow_the_valid_bits():
+    ids = [k % 64 for k in range(256)]
+    sent = csum.sent_bytes(ids, (1 << 5) | (1 << 63))
+    assert [k for k in range(256) if sent[k]] == [5, 63, 69, 127, 133, 191, 197, 255]

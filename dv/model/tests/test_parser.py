@@ -8,6 +8,7 @@ from scapy.layers.vxlan import VXLAN
 from scapy.packet import Raw
 
 from lgsmodel import Model, phv as P
+from lgsmodel.csum import ones_add
 from lgsmodel.parser import CSUM_IPV4, CSUM_IPV6, CSUM_TCP, CSUM_UDP, ParserConfig, parse, parse_entry
 from tests.cases import basic_graph as G
 
@@ -278,3 +279,23 @@ def test_checksum_level_rule():
     # the l4 sum of a level without l4 is zero, and so are unused levels
     frame = bytes([ip4]) + bytes(range(1, 8)) + bytes(200)
     assert [r.l4_sum for r in parse(cfg, frame, 0).meta.csum] == [0, 0]
+
+
+def test_checksum_sum_counts_only_sent_bytes():
+    """The parser's L4 sum leaves out the image bytes whose header is not valid."""
+    m = basic_model()
+    frame = bytes(Ether(**MAC) / IP(src="1.2.3.4", dst="5.6.7.8") / TCP(sport=1, dport=2, urgptr=0x4321)
+                  / Raw(b"u" * 10))
+    ids = G.header_ids()
+    tcp = G.IMAGE["tcp"][0]
+    ids[tcp + 18] = ids[tcp + 19] = G.UNUSED_ID
+    config = m.config.parser(1)
+    full = parse(config, frame, 0).meta.csum[P.CSUM_OUTER]
+    sent = parse(config, frame, 0, hdr_id=ids).meta.csum[P.CSUM_OUTER]
+    assert full.l4_sum == ones_add(sent.l4_sum, 0x4321)
+    assert parse(config, frame, 0, hdr_id=G.header_ids()).meta.csum[P.CSUM_OUTER].l4_sum == full.l4_sum
+
+    # without a valid bit for the image bytes behind the tcp header, only the address sum is left
+    ids = [G.UNUSED_ID if k >= tcp else h for k, h in enumerate(G.header_ids())]
+    addresses = 0x0102 + 0x0304 + 0x0506 + 0x0708
+    assert parse(config, frame, 0, hdr_id=ids).meta.csum[P.CSUM_OUTER].l4_sum == addresses

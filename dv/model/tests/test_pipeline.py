@@ -9,6 +9,8 @@ from scapy.packet import Raw
 from lgsmodel import Model, csum, encoder as enc, ingress as I, phv as P
 from lgsmodel import stage as S
 from lgsmodel.ingress import Beat, frame_to_beats
+from lgsmodel.deparser import DeparserConfig
+from lgsmodel.model import hidden_writes as model_hidden_writes
 from tests.cases import basic_graph as G
 from tests.cases import vxlan_rewrite
 
@@ -24,25 +26,22 @@ def basic():
 def test_rewrites_give_scapy_checksums():
     """Actions rewrite addresses, ports and TTL; the egress must equal scapy's full recomputation.
 
-    TCP and UDP frames go to separate models, because a port write into the image bytes of the
-    other protocol would be summed although it is not emitted.
+    Every frame takes the port writes of both TCP and UDP, and the one into the header that the
+    frame does not have is left out of its checksum.
     """
     rng = random.Random(31)
     new_src, new_dst, new_port, ttl = 0xC0A80101, 0x0A000002, 0x1F90, 7
-    models = {}
-    for name, port_op in (("tcp", S.op(S.ALU_SET, P.W(G.word("tcp")), lsb=16, width=16, src=new_port)),
-                          ("udp", S.op(S.ALU_SET, P.W(G.word("udp")), lsb=0, width=16, src=new_port))):
-        m = basic()
-        m.fw.action_word(0, 1, S.action_word([
-            S.op(S.ALU_SET, P.W(G.word("ipv4", 12)), src=new_src),
-            S.op(S.ALU_SET, P.W(G.word("ipv4", 16)), src_kind=S.SRC_ACTION_DATA),
-            S.op(S.ALU_SET, P.W(G.word("ipv4", 8)), lsb=24, width=8, src=ttl),
-            port_op,
-            S.op(S.ALU_ADD, P.W(G.word("ipv6", 36)), src=1),
-        ]))
-        m.fw.stage_policy(0, default_action=1, default_data=new_dst)
-        m.fw.commit()
-        models[name] = m
+    m = basic()
+    m.fw.action_word(0, 1, S.action_word([
+        S.op(S.ALU_SET, P.W(G.word("ipv4", 12)), src=new_src),
+        S.op(S.ALU_SET, P.W(G.word("ipv4", 16)), src_kind=S.SRC_ACTION_DATA),
+        S.op(S.ALU_SET, P.W(G.word("ipv4", 8)), lsb=24, width=8, src=ttl),
+        S.op(S.ALU_SET, P.W(G.word("tcp")), lsb=16, width=16, src=new_port),
+        S.op(S.ALU_SET, P.W(G.word("udp")), lsb=0, width=16, src=new_port),
+        S.op(S.ALU_ADD, P.W(G.word("ipv6", 36)), src=1),
+    ]))
+    m.fw.stage_policy(0, default_action=1, default_data=new_dst)
+    m.fw.commit()
     zero_udp = ffff_udp = 0
     for n in range(300):
         payload = Raw(bytes(rng.randrange(256) for _ in range(rng.randrange(20, 80))))
@@ -58,7 +57,8 @@ def test_rewrites_give_scapy_checksums():
             if rng.random() < 0.2:
                 l4.chksum = 0
         frame = bytes(Ether(**MAC) / ip / l4 / payload)
-        pkt = models["tcp" if isinstance(l4, TCP) else "udp"].packet(0, frame)
+        pkt = m.packet(0, frame)
+        assert not pkt.hidden_writes
 
         want = Ether(frame)
         if v6:
@@ -358,15 +358,62 @@ def test_vxlan_rewrites_keep_both_checksum_levels():
     assert zero_outer > 10
 
 
-def test_hidden_writes_are_summed_and_flagged():
-    """A port written into the UDP image bytes of a TCP frame changes the TCP checksum."""
+def test_unsent_writes_leave_l4_checksums():
+    """Writes into the UDP image bytes of a TCP frame and into bytes that no header holds change
+    no checksum, so the frame leaves as it came."""
     m = basic()
-    m.fw.action_word(0, 1, S.action_word([S.op(S.ALU_SET, P.W(G.word("udp")), src=0x12345678)]))
+    ids = G.header_ids()
+    assert ids[252] == G.UNUSED_ID
+    m.fw.action_word(0, 1, S.action_word([S.op(S.ALU_SET, P.W(G.word("udp")), src=0x12345678),
+                                          S.op(S.ALU_SET, P.W(63), src=0x9ABCDEF0)]))
     m.fw.stage_policy(0, default_action=1)
     m.fw.commit()
-    frame = bytes(Ether(**MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=1, dport=2) / Raw(b"t" * 20))
+    rng = random.Random(33)
+    for n in range(100):
+        ip = IP(src="10.0.0.%d" % n, dst="10.0.1.2") if n % 2 else IPv6(src="2001:db8::%x" % n, dst="2001:db8::1")
+        l4 = TCP(sport=rng.randrange(65536), dport=2) if n % 4 < 2 else UDP(sport=rng.randrange(65536), dport=53)
+        frame = bytes(Ether(**MAC) / ip / l4 / Raw(bytes(rng.randrange(256) for _ in range(rng.randrange(40)))))
+        frame += bytes(max(0, 60 - len(frame)))
+        pkt = m.packet(0, frame)
+        assert not pkt.hidden_writes
+        if isinstance(l4, UDP):
+            # the udp write lands in the frame's own header, and the checksum follows it
+            want = Ether(frame)
+            want[UDP].sport, want[UDP].dport = 0x1234, 0x5678
+            del want[UDP].chksum
+            assert pkt.egress.data == bytes(want), n
+        else:
+            assert pkt.egress.data == frame, n
+
+
+def test_extracted_bytes_that_are_not_sent():
+    """Image bytes that the parser wrote under a header that is not valid count in neither sum,
+    so a frame without actions keeps its checksum."""
+    m = Model()
+    G.program(m.fw)
+    ids = G.header_ids()
+    tcp = G.IMAGE["tcp"][0]
+    ids[tcp + 18] = ids[tcp + 19] = G.UNUSED_ID
+    m.fw.deparse_hdr_ids(ids)
+    m.fw.commit()
+    frame = bytes(Ether(**MAC) / IP(src="10.0.0.1", dst="10.0.0.2") / TCP(sport=1, dport=2, urgptr=0x4321)
+                  / Raw(b"t" * 20))
     pkt = m.packet(0, frame)
-    assert pkt.hidden_writes
-    assert pkt.egress.data[:50] == frame[:50] and pkt.egress.data[52:] == frame[52:]
-    old = int.from_bytes(frame[50:52], "big")
-    assert int.from_bytes(pkt.egress.data[50:52], "big") == csum.rfc1624_update(old, 0, 0x1234 + 0x5678)
+    at = 14 + 20 + 16
+    assert pkt.egress.data == frame[:14 + 20 + 18] + frame[14 + 20 + 20:]
+    assert pkt.egress.data[at:at + 2] == frame[at:at + 2]
+
+
+def test_hidden_writes_name_unsent_bytes_that_a_checksum_counts():
+    """An unsent byte inside an IPv4 header or its addresses still counts, one in an L4 region
+    does not."""
+    parsed = bytearray(256)
+    parsed[40] = 0x45
+    meta = P.Meta(hdr_valid=1 << 7)
+    meta.csum[P.CSUM_OUTER] = P.CsumInfo(ip_kind=1, ip_off=40, l4_kind=1, l4_off=112)
+    cfg = DeparserConfig({})
+    cfg.hdr_id = [7 if 40 <= k < 58 else 63 for k in range(256)]
+    for k, hidden in ((58, True), (120, False), (255, False), (30, False)):
+        final = bytearray(parsed)
+        final[k] = 1
+        assert model_hidden_writes(cfg, bytes(parsed), bytes(final), meta) == hidden, k
