@@ -54,9 +54,8 @@ were not extracted (for example a pushed VLAN tag or an encapsulation). The
 image layout must reserve its bytes at the right place, because emission never
 reorders bytes.
 
-Checksums are applied to the image before compaction. They are computed from
-the image bytes whether or not those bytes are emitted, and a result written
-into an image byte that is not emitted has no effect.
+Checksums are applied to the image before compaction. A result written into an
+image byte that is not emitted has no effect on the frame or on any other sum.
 
 Checksums
 ^^^^^^^^^
@@ -76,7 +75,11 @@ the new inner L4 checksum. A level with ``ip_kind`` IpNone has no IP step, and
 a level with ``l4_kind`` L4None has no L4 step.
 
 Every sum below is a 16-bit one's-complement sum (end-around carry) of
-big-endian 16-bit words. Image bytes past byte 255 count as zero.
+big-endian 16-bit words. Image bytes past byte 255 count as zero. The IPv4
+header sums and the region sums count an image byte only when it is emitted,
+that is when ``hdr_valid[hdr_id[k]]`` is set for the packet, and every other
+byte counts as zero whatever it holds. The address sums, ``HC`` and ``IHL``
+are read from the image whether or not their bytes are emitted.
 
 IPv4 header checksum
 ^^^^^^^^^^^^^^^^^^^^
@@ -84,11 +87,12 @@ IPv4 header checksum
 The IPv4 header of a level starts at image byte ``ip_off`` and is 4 ``IHL``
 bytes long, with ``IHL`` taken from the low four bits of image byte
 ``ip_off``. Its checksum is the one's complement of the sum of the header
-words, with the checksum bytes ``ip_off`` + 10 and ``ip_off`` + 11 counted as
-zero, and it is written into those two bytes. Both levels are computed from
-the image as it reaches the deparser, and where the two headers overlap the
-inner result is written last. The header is emitted or not by its own header
-ids, so a checksum is sent only with an emitted IPv4 header.
+words, with the checksum bytes ``ip_off`` + 10 and ``ip_off`` + 11 and every
+header byte that is not emitted counted as zero, and it is written into those
+two bytes. Both levels are computed from the image as it reaches the deparser,
+and where the two headers overlap the inner result is written last. The header
+is emitted or not by its own header ids, so a checksum is sent only with an
+emitted IPv4 header.
 
 TCP and UDP checksums
 ^^^^^^^^^^^^^^^^^^^^^
@@ -109,18 +113,23 @@ image, and ``m'`` is the same sum over the image as it now stands:
 The region sum ``R(start, skip)`` adds the words made of image bytes
 ``start`` and ``start`` + 1, ``start`` + 2 and ``start`` + 3, and so on up to
 image byte 255. A last odd byte is the high byte of a word whose low byte is
-zero, and bytes ``skip`` and ``skip`` + 1 count as zero. ``HC`` is read from
-the image as it now stands, so a checksum written by an action is the one
-updated.
+zero, and bytes ``skip`` and ``skip`` + 1 count as zero, as does every byte
+that is not emitted. Words are formed by image position, not by position in
+the egress frame. ``HC`` is read from the image as it now stands, so a
+checksum written by an action is the one updated.
 
-Every change that an action makes to the image from ``l4_off`` on is
-therefore reflected, whether or not the changed bytes are emitted. Changes to
-the pseudo-header length and to frame bytes outside the header image, such as
-the payload, are not reflected. A change to image bytes of the region that the
-L4 checksum does not cover, such as a header that the image layout places after
-the L4 payload, is reflected although it should not be. Image bytes that no
-extract wrote are zero at the parser output, so they add nothing to either sum
-while they stay zero.
+The parser forms ``m`` by the same rule, with the valid bits of the slot as it
+leaves the parser and the header ids of the bank that the epoch bit of the
+packet selects (see the Parser format, Checksum bookkeeping). A byte that is
+not emitted at either end therefore changes no checksum, whatever an action
+writes into it, such as metadata that the image layout places after the L4
+header or the bytes of a header that the frame does not have. A change to an
+emitted byte from ``l4_off`` on is reflected, and a header that an action
+marks valid or invalid from ``l4_off`` on is added to the sum or taken out of
+it. Changes to the pseudo-header length, to the word alignment of bytes after
+an odd number of bytes that are not emitted, and to frame bytes outside the
+header image, such as the payload, are not reflected. An address sum follows
+every change to its bytes, also when they are not emitted.
 
 UDP has two extra rules for each level. A zero ``HC`` means that no checksum
 is in use, so it is sent as zero without an update. A nonzero ``HC`` whose

@@ -159,12 +159,25 @@ where ``skip`` is the level's own checksum field, ``l4_off + 16`` for TCP and
 ``start + 1``, ``start + 2`` and ``start + 3``, and so on up to image byte
 255. A last odd byte is the high byte of a word with a zero low byte. Bytes
 ``skip`` and ``skip + 1`` count as zero, and bytes past 255 count as zero.
-Every image byte that no extract of the frame wrote is zero.
+Image byte ``k`` counts only when it would be sent, that is when
+``hdr_valid[hdr_id[k]]`` of the slot is set, where ``hdr_id`` comes from the
+deparser's header id entries (``CfgDeparseHdrId``) in the bank that the
+slot's epoch bit selects. Every other byte counts as zero, and so does every
+image byte that no extract of the frame wrote. The rule holds for every frame
+kind, although only packets use the sums.
 
-The sums therefore cover the L4 header and every image byte after it, which
-lets the deparser update the checksum of each level for any change to those
-bytes. Frame bytes beyond the header image and the pseudo-header length are
-not covered.
+The parser keeps its own copy of the deparser's header id entries for this
+rule. Configuration beats of ``CfgDeparseHdrId`` write its shadow as they
+write the deparser's, ``commit_i.load`` copies the shadow into bank
+``commit_i.bank``, and reset clears the shadow and both banks, so every byte
+belongs to header 0. ``commit_i.parse_load`` does not touch the copy.
+
+The sums therefore cover the sent bytes of the L4 header and of the image
+after it, by the rule that the deparser applies to the outgoing image, so the
+deparser updates the checksum of each level for a change to those bytes and
+for none other. Frame bytes beyond the header image and the pseudo-header
+length are not covered. The address sums are taken from the frame whether or
+not the IP header is marked.
 
 Errors
 ^^^^^^
@@ -542,9 +555,9 @@ Capacity and latency
 
 The run and field extracts, the address sums and the placement into the PHV
 follow the use cycle in a pipeline of four more cycles that does not hold up
-the next step. After the output arbiter, the region sums of both checksum
-levels take ``CsumRegionLatency`` cycles and one more cycle adds them to the
-address sums.
+the next step. After the output arbiter, one cycle finds the sent bytes of the
+slot, and the region sums of both checksum levels then take
+``CsumRegionLatency`` cycles with the address sums added among their words.
 
 The latency budget of the block gives the parser the lines below of the 200
 cycles from accepted EOP to first egress beat, for frames of at most eight

@@ -11,6 +11,8 @@ module lgs_csum_region
     input  logic                       rst_ni,
     input  logic                       valid_i,
     input  logic [ImageBytes-1:0][7:0] image_i,
+    input  logic [ImageBytes-1:0]      count_i,
+    input  logic [          15:0]      addend_i,
     input  logic [           7:0]      start_i,
     input  logic                       skip_en_i,
     input  logic [           7:0]      skip_i,
@@ -23,9 +25,10 @@ module lgs_csum_region
 
   localparam int unsigned Folds = Words / WINDOW_WORDS;
 
-  // rows left after each carry-save level, three rows becoming two
+  // rows left after each carry-save level, three rows becoming two, from the window words
+  // and the addend
   function automatic int unsigned rows_after(int unsigned levels);
-    int unsigned rows = WINDOW_WORDS;
+    int unsigned rows = WINDOW_WORDS + 1;
     for (int unsigned l = 0; l < levels; l++) begin
       rows = 2 * (rows / 3) + rows % 3;
     end
@@ -50,10 +53,11 @@ module lgs_csum_region
   logic  [  ImageBytes-1:0]       keep;
   rows_t                          words;
   logic  [WINDOW_WORDS-1:0][15:0] window;
+  logic  [            15:0]       addend;
 
   always_comb begin
     for (int unsigned k = 0; k < ImageBytes; k++) begin
-      keep[k] = (8'(k) >= start_i);
+      keep[k] = count_i[k] && (8'(k) >= start_i);
       if (skip_en_i && (skip_i == 8'(k) || (k > 0 && skip_i == 8'(k - 1)))) begin
         keep[k] = 1'b0;
       end
@@ -66,6 +70,8 @@ module lgs_csum_region
     for (int unsigned j = 0; j < Words; j++) begin
       window[j%WINDOW_WORDS] |= words[j];
     end
+    // the swap of an odd start below turns the addend back
+    addend = start_i[0] ? {addend_i[7:0], addend_i[15:8]} : addend_i;
   end
 
   // Carry-save levels modulo 2^16-1: the carry out of bit 15 is worth one, so
@@ -81,7 +87,7 @@ module lgs_csum_region
     logic [NextRows-1:0][15:0] out_rows;
 
     if (l == 0) begin : g_first
-      assign in_rows = window;
+      assign in_rows = {addend, window};
     end else if (l == SplitLevel) begin : g_registered
       assign in_rows = split_q;
     end else begin : g_chained
@@ -120,20 +126,23 @@ module lgs_csum_region
   assign folded = pair[15:0] + 16'(pair[16]);
   assign sum_d  = odd_q ? {folded[7:0], folded[15:8]} : folded;
 
+  // an idle cycle leaves a zero sum, which the parser sends as the sum of a level without
+  // an l4 header
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       core_valid_q  <= 1'b0;
+      sum_q         <= '0;
     end else begin
       stage_valid_q <= valid_i;
       core_valid_q  <= stage_valid_q;
+      sum_q         <= stage_valid_q ? sum_d : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     split_q <= g_level[SplitLevel-1].out_rows[SplitRows-1:0];
     odd_q   <= start_i[0];
-    sum_q   <= sum_d;
   end
 
   // padding when the package asks for more cycles than the adder needs

@@ -57,6 +57,7 @@ module lgs_deparse
   lgs_image_t                                                       outer_image;
   lgs_image_t                                                       done_image;
   lgs_csum_patch_t     [CsumLevels-1:0]                             ip_patch;
+  logic                [CsumLevels-1:0][ImageBytes-1:0]             level_emit;
   lgs_region_req_t                                                  inner_region;
   lgs_l4_part_t                                                     inner_part;
   logic                                                             inner_sum_valid;
@@ -129,6 +130,7 @@ module lgs_deparse
       .valid_i  (ip_valid),
       .csum_i   (ip_csum),
       .ip_mask_i(ip_mask),
+      .emit_i   (frame_emit),
       .image_i  (ip_image),
       .patch_o  (ip_patch)
   );
@@ -139,10 +141,12 @@ module lgs_deparse
       .valid_i(ip_valid),
       .csum_i (ip_csum),
       .image_i(ip_image),
+      .emit_i (frame_emit),
       .patch_i(ip_patch),
       .valid_o(inner_valid),
       .csum_o (inner_csum),
-      .image_o(inner_image)
+      .image_o(inner_image),
+      .emit_o (level_emit)
   );
 
   lgs_deparse_l4 u_inner_l4 (
@@ -160,6 +164,7 @@ module lgs_deparse
       .rst_ni (rst_ni),
       .req_i  (inner_region),
       .image_i(inner_image),
+      .emit_i (level_emit[CsumInner]),
       .valid_o(inner_sum_valid),
       .sum_o  (inner_sum)
   );
@@ -195,6 +200,7 @@ module lgs_deparse
       .rst_ni (rst_ni),
       .req_i  (outer_region),
       .image_i(outer_image),
+      .emit_i (level_emit[CsumOuter]),
       .valid_o(outer_sum_valid),
       .sum_o  (outer_sum)
   );

@@ -9,11 +9,13 @@ module lgs_deparse_ipsum
     input logic                             valid_i,
     input lgs_csum_info_t                   csum_i,
     input lgs_image_t                       image_i,
+    input logic            [ImageBytes-1:0] emit_i,
     input lgs_csum_patch_t [CsumLevels-1:0] patch_i,
 
-    output logic           valid_o,
-    output lgs_csum_info_t csum_o,
-    output lgs_image_t     image_o
+    output logic                                            valid_o,
+    output lgs_csum_info_t                                  csum_o,
+    output lgs_image_t                                      image_o,
+    output logic           [CsumLevels-1:0][ImageBytes-1:0] emit_o
 );
 
   localparam int unsigned First = CsumIpStage + 1;
@@ -59,6 +61,16 @@ module lgs_deparse_ipsum
   assign valid_o = valid_q[Last-1];
   assign csum_o  = csum_q[Last-1];
   assign image_o = image_q[Last];
+
+  // Emitted bytes travel on to the region sums of both l4 steps, each beside its image.
+  logic [CsumOuterStage:First][ImageBytes-1:0] emit_q;
+
+  always_ff @(posedge clk_i) begin
+    emit_q <= ($bits(emit_q))'({emit_q, emit_i});
+  end
+
+  assign emit_o[CsumInner] = emit_q[CsumInnerStage];
+  assign emit_o[CsumOuter] = emit_q[CsumOuterStage];
 
   `LGS_ASSERT_INIT(StepLength_A, Last - First == CsumRegionLatency)
   `LGS_ASSERT(SumInTime_A, patch_i[0].en || patch_i[1].en |-> valid_q[Last-1], clk_i, !rst_ni)

@@ -9,6 +9,7 @@ module lgs_deparse_ipv4
     input logic                                            valid_i,
     input lgs_csum_info_t                                  csum_i,
     input logic           [CsumLevels-1:0][ImageBytes-1:0] ip_mask_i,
+    input logic           [ImageBytes-1:0]                 emit_i,
     input lgs_image_t                                      image_i,
 
     output lgs_csum_patch_t [CsumLevels-1:0] patch_o
@@ -25,19 +26,16 @@ module lgs_deparse_ipv4
 
   // ipv4 header checksums of both levels
   for (genvar level = 0; level < CsumLevels; level++) begin : g_ip
-    logic       [CsumPosW-1:0] skip;
-    lgs_image_t                header;
-    logic                      sum_valid;
-    logic       [        15:0] sum;
-    logic       [CsumPosW-1:0] pos_q;
+    logic [  CsumPosW-1:0] skip;
+    logic [ImageBytes-1:0] count;
+    logic                  sum_valid;
+    logic [          15:0] sum;
+    logic [  CsumPosW-1:0] pos_q;
 
-    assign skip = CsumPosW'(csum_i[level].ip_off) + CsumPosW'(Ipv4CsumOff);
+    assign skip  = CsumPosW'(csum_i[level].ip_off) + CsumPosW'(Ipv4CsumOff);
 
-    always_comb begin
-      for (int unsigned k = 0; k < ImageBytes; k++) begin
-        header[k] = ip_mask_i[level][k] ? image_i[k] : 8'h00;
-      end
-    end
+    // header bytes that are sent
+    assign count = ip_mask_i[level] & emit_i;
 
     lgs_csum_region #(
         .WINDOW_WORDS(CsumWindowWords)
@@ -45,7 +43,9 @@ module lgs_deparse_ipv4
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .valid_i  (valid_i && csum_i[level].ip_kind == IpV4),
-        .image_i  (header),
+        .image_i  (image_i),
+        .count_i  (count),
+        .addend_i ('0),
         .start_i  (csum_i[level].ip_off),
         .skip_en_i(skip < CsumPosW'(ImageBytes)),
         .skip_i   (skip[7:0]),

@@ -72,16 +72,9 @@ module lgs_deparse_l4
   assign region_o.skip_en = field_pos_q < CsumPosW'(ImageBytes);
   assign region_o.skip    = field_pos_q[7:0];
 
-  // address sum over the image as it now stands
-  logic [ImageBytes-1:0][7:0] addr_image;
-  logic                       addr_valid;
-  logic [          15:0]      addr_sum;
-
-  always_comb begin
-    for (int unsigned k = 0; k < ImageBytes; k++) begin
-      addr_image[k] = addr_mask_q[k] ? image_i[k] : 8'h00;
-    end
-  end
+  // address sum over the image as it now stands, sent or not
+  logic        addr_valid;
+  logic [15:0] addr_sum;
 
   lgs_csum_region #(
       .WINDOW_WORDS(CsumWindowWords)
@@ -89,7 +82,9 @@ module lgs_deparse_l4
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .valid_i  (valid_q),
-      .image_i  (addr_image),
+      .image_i  (image_i),
+      .count_i  (addr_mask_q),
+      .addend_i ('0),
       .start_i  (addr_start_q),
       .skip_en_i(1'b0),
       .skip_i   ('0),

@@ -240,6 +240,8 @@ module lgs_parse
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .time_i    (time_q),
+      .cfg_i     (cfg_i),
+      .commit_i  (commit_i),
       .slot_i    (arb_slot),
       .perr_evt_i(arb_perr_evt),
       .slot_o    (slot_o),

@@ -12,26 +12,37 @@ def ones_sum(values):
     return total
 
 
-def image_at(image, pos):
-    return image[pos] if pos < IMAGE_BYTES else 0
+def image_at(image, pos, sent=None):
+    """Image byte pos, which counts as zero past the image and, given the sent bytes, when it
+    is not sent."""
+    if pos >= IMAGE_BYTES or (sent is not None and not sent[pos]):
+        return 0
+    return image[pos]
 
 
-def field_sum(image, start, length, skip=()):
+def sent_bytes(hdr_ids, hdr_valid):
+    return [bool((hdr_valid >> hdr_ids[k]) & 1) for k in range(IMAGE_BYTES)]
+
+
+def field_sum(image, start, length, skip=(), sent=None):
     words = []
     for i in range(0, length, 2):
-        hi = 0 if start + i in skip else image_at(image, start + i)
-        lo = 0 if start + i + 1 in skip or i + 1 >= length else image_at(image, start + i + 1)
+        hi = 0 if start + i in skip else image_at(image, start + i, sent)
+        lo = 0 if start + i + 1 in skip or i + 1 >= length else \
+            image_at(image, start + i + 1, sent)
         words.append((hi << 8) | lo)
     return ones_sum(words)
 
 
-def region_sum(image, start, skip=None):
+def region_sum(image, start, skip=None, sent=None):
     """One's-complement sum of the words from image byte start to the end of the image, with
-    bytes skip and skip+1 counted as zero."""
+    bytes skip and skip+1 and, given the sent bytes, every byte that is not sent counted as
+    zero."""
     words = []
     for pos in range(start, IMAGE_BYTES, 2):
-        hi = 0 if skip is not None and pos in (skip, skip + 1) else image_at(image, pos)
-        lo = 0 if skip is not None and pos + 1 in (skip, skip + 1) else image_at(image, pos + 1)
+        hi = 0 if skip is not None and pos in (skip, skip + 1) else image_at(image, pos, sent)
+        lo = 0 if skip is not None and pos + 1 in (skip, skip + 1) else \
+            image_at(image, pos + 1, sent)
         words.append((hi << 8) | lo)
     return ones_sum(words)
 
@@ -48,12 +59,13 @@ def address_sum(image, level):
     return 0
 
 
-def level_sum(image, level):
-    """The sum over the addresses and the region of one level, as the parser records it."""
+def level_sum(image, level, sent=None):
+    """The sum over the addresses and the sent bytes of the region of one level, as the parser
+    records it. The addresses count whether or not they are sent."""
     if level["l4_kind"] == L4_NONE:
         return 0
     return ones_sum([address_sum(image, level),
-                     region_sum(image, level["l4_off"], csum_field(level))])
+                     region_sum(image, level["l4_off"], csum_field(level), sent)])
 
 
 def write_word(image, pos, value):
@@ -62,18 +74,20 @@ def write_word(image, pos, value):
             image[pos + i] = byte
 
 
-def apply_checksums(image, csum):
+def apply_checksums(image, csum, sent=None):
     """Returns the image with the checksums of both levels written, as the deparser does.
 
     csum holds the outer level first. Both IPv4 header checksums come from the incoming
-    image, the inner L4 checksum sees them, and the outer one sees all three."""
+    image, the inner L4 checksum sees them, and the outer one sees all three. Given the sent
+    bytes, the IPv4 header and region sums count only those."""
     out = bytearray(image)
     headers = []
     for level in csum:
         if level["ip_kind"] == IP_V4:
             ip_off = level["ip_off"]
             ihl = image[ip_off] & 0xF
-            total = field_sum(image, ip_off, 4 * ihl, skip=(ip_off + 10, ip_off + 11))
+            total = field_sum(image, ip_off, 4 * ihl, skip=(ip_off + 10, ip_off + 11),
+                              sent=sent)
             headers.append((ip_off + 10, (~total) & 0xFFFF))
     for pos, value in headers:
         write_word(out, pos, value)
@@ -85,7 +99,7 @@ def apply_checksums(image, csum):
         if level["l4_kind"] == L4_UDP and hc == 0:
             continue
         new = (~ones_sum([(~hc) & 0xFFFF, (~level["l4_sum"]) & 0xFFFF,
-                          level_sum(out, level)])) & 0xFFFF
+                          level_sum(out, level, sent)])) & 0xFFFF
         if level["l4_kind"] == L4_UDP and new == 0:
             new = 0xFFFF
         write_word(out, hc_pos, new)
@@ -97,6 +111,6 @@ def no_level():
 
 
 def rebuild(image, hdr_ids, hdr_valid, csum, frame, payload_off):
-    fixed = apply_checksums(image, csum)
+    fixed = apply_checksums(image, csum, sent_bytes(hdr_ids, hdr_valid))
     header = bytes(fixed[k] for k in range(IMAGE_BYTES) if (hdr_valid >> hdr_ids[k]) & 1)
     return header + frame[payload_off:]

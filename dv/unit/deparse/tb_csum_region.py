@@ -27,7 +27,8 @@ class RegionBench:
 
     async def start(self):
         dut = self.dut
-        for sig in (dut.valid_i, dut.image_i, dut.start_i, dut.skip_en_i, dut.skip_i):
+        for sig in (dut.valid_i, dut.image_i, dut.count_i, dut.addend_i, dut.start_i,
+                    dut.skip_en_i, dut.skip_i):
             sig.value = 0
         dut.rst_ni.value = 0
         await Timer(1, "ns")
@@ -46,12 +47,14 @@ class RegionBench:
             self.errors.append(f"valid_o {valid}, expected {int(expect_valid)}")
         elif valid:
             got = int(dut.sum_o.value)
-            image, start, skip = past
-            want = model.region_sum(image, start, skip)
+            image, start, skip, count, addend = (*past, None, 0)[:5]
+            want = model.ones_sum([addend, model.region_sum(image, start, skip, count)])
             if got != want:
-                self.errors.append(f"start {start} skip {skip}: sum {got:#06x}, "
-                                   f"expected {want:#06x}")
+                self.errors.append(f"start {start} skip {skip} addend {addend:#06x}: sum "
+                                   f"{got:#06x}, expected {want:#06x}")
             self.checked += 1
+        elif int(dut.sum_o.value) != 0:
+            self.errors.append(f"sum {int(dut.sum_o.value):#06x} without valid_o")
 
     async def run(self, cases, idle=0.3):
         dut = self.dut
@@ -60,18 +63,24 @@ class RegionBench:
             await FallingEdge(dut.clk_i)
             self.sample()
             if cases and self.rng.random() >= idle:
-                image, start, skip = cases.pop(0)
+                case = cases.pop(0)
+                image, start, skip, count, addend = (*case, None, 0)[:5]
                 dut.valid_i.value = 1
                 dut.image_i.value = pack_image(image)
+                dut.count_i.value = (sum(1 << k for k in range(model.IMAGE_BYTES) if count[k])
+                                     if count is not None else (1 << model.IMAGE_BYTES) - 1)
+                dut.addend_i.value = addend
                 dut.start_i.value = start
                 dut.skip_en_i.value = int(skip is not None)
                 dut.skip_i.value = skip if skip is not None else self.rng.randrange(256)
-                self.history.append((image, start, skip))
+                self.history.append(case)
             else:
                 dut.valid_i.value = 0
                 # garbage on the data inputs of an idle cycle
                 dut.image_i.value = self.rng.getrandbits(8 * model.IMAGE_BYTES)
                 dut.start_i.value = self.rng.randrange(256)
+                dut.count_i.value = self.rng.getrandbits(model.IMAGE_BYTES)
+                dut.addend_i.value = self.rng.getrandbits(16)
                 self.history.append(None)
         assert not self.errors, self.errors[:5]
 
@@ -142,6 +151,26 @@ async def region_extreme_values(dut):
         cases.append((bytes(image), 0, None))
     await bench.run(cases, idle=0.1)
     assert bench.checked == len(cases)
+
+
+@cocotb.test()
+async def region_count_addend(dut):
+    """Bytes left out by the count mask add nothing, and the addend joins the sum at either
+    start parity."""
+    bench = await setup(dut, 45)
+    rng = bench.rng
+    cases = []
+    for n in range(400):
+        image = bytes(rng.getrandbits(8) for _ in range(model.IMAGE_BYTES))
+        count = [rng.random() < rng.choice([0.1, 0.5, 0.9]) for _ in range(model.IMAGE_BYTES)]
+        if n % 10 == 0:
+            count = [False] * model.IMAGE_BYTES
+        start = rng.randrange(256)
+        skip = rng.choice([None, rng.randrange(256), min(255, start + rng.randrange(20))])
+        addend = rng.choice([0, 0xFFFF, 1, 0x8000, rng.getrandbits(16)])
+        cases.append((image, start, skip, count, addend))
+    await bench.run(cases)
+    assert bench.checked == 400
 
 
 @cocotb.test()

@@ -643,7 +643,8 @@ def parse_frame(frame, lane, rng):
     elif proto == 17:
         pos = put(UDP, pos, 8)
         csum.update(l4_kind=model.L4_UDP, l4_off=UDP[0])
-    csum["l4_sum"] = model.level_sum(image, csum)
+    csum["l4_sum"] = model.level_sum(image, csum,
+                                     model.sent_bytes(layout_config().hdr_ids, valid))
     item.image = bytes(image)
     item.hdr_valid = valid
     item.csum = [csum, model.no_level()]
@@ -851,6 +852,140 @@ async def checksum_odd_offsets(dut):
         bench.add(item)
     await bench.run()
     assert bench.done_frames == 200
+
+
+# a layout with room for either IP version and either L4 header, and metadata words at the end
+# under a header id that is never valid
+U_ETH, U_IPV4, U_IPV6, U_TCP, U_UDP, U_META = (
+    (4, 14, 0), (38, 20, 2), (58, 40, 3), (98, 20, 4), (118, 8, 5), (236, 20, 9))
+
+
+def unsent_config():
+    ids = [63] * IMAGE_BYTES
+    for start, length, hid in (U_ETH, U_IPV4, U_IPV6, U_TCP, U_UDP, U_META):
+        for k in range(start, start + length):
+            ids[k] = hid
+    return Config(ids)
+
+
+def plain_sum(data):
+    """One's-complement sum of big-endian words, written apart from the model."""
+    if len(data) % 2:
+        data = data + b"\x00"
+    total = 0
+    for i in range(0, len(data), 2):
+        total += (data[i] << 8) | data[i + 1]
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def unsent_item(frame, lane, rng):
+    """The parser's image of a frame without options: only extracted bytes are nonzero, and
+    l4_sum is the plain sum of the addresses and of the L4 header without its checksum."""
+    item = Item(SLOT_PKT, lane)
+    image = bytearray(IMAGE_BYTES)
+    ethertype = int.from_bytes(frame[12:14], "big")
+    v6 = ethertype == 0x86DD
+    ip = U_IPV6 if v6 else U_IPV4
+    proto = frame[14 + 6] if v6 else frame[14 + 9]
+    l4 = U_TCP if proto == 6 else U_UDP
+    pos = 0
+    for slot in (U_ETH, ip, l4):
+        image[slot[0]:slot[0] + slot[1]] = frame[pos:pos + slot[1]]
+        item.hdr_valid |= 1 << slot[2]
+        pos += slot[1]
+    addr = frame[22:54] if v6 else frame[26:34]
+    header = bytearray(frame[pos - l4[1]:pos])
+    field = 16 if l4 is U_TCP else 6
+    header[field:field + 2] = b"\x00\x00"
+    item.csum = [{"ip_kind": model.IP_V6 if v6 else model.IP_V4, "ip_off": ip[0],
+                  "l4_kind": model.L4_TCP if l4 is U_TCP else model.L4_UDP, "l4_off": l4[0],
+                  "l4_sum": plain_sum(addr + bytes(header))}, model.no_level()]
+    item.image = bytes(image)
+    item.frame = frame
+    item.payload_off = pos
+    item.containers_b = {2: rng.getrandbits(8), 3: rng.getrandbits(4), 4: 0,
+                         5: rng.getrandbits(8)}
+    item.ts = rng.getrandbits(32)
+    return item, ip, l4
+
+
+@cocotb.test()
+async def unsent_bytes_keep_checksums(dut):
+    """Metadata words after the L4 header and writes to headers the frame does not have
+    change no checksum, because no sent byte changes."""
+    bench = await setup(dut, 37)
+    rng = bench.rng
+    await bench.configure(0, unsent_config())
+    kinds = ["v4tcp", "v4udp", "v6tcp", "v6udp"]
+    cases = []
+    for n in range(48):
+        frame = scapy_frame(rng, kinds[n % 4], rng.randrange(0, 200))
+        assert not scapy_check(frame), scapy_check(frame)
+        item, ip, l4 = unsent_item(frame, rng.randrange(PORTS), rng)
+        image = bytearray(item.image)
+        # nonzero immediates in W59 to W63, as the default actions of the stages write them
+        for word in range(59, 64):
+            image[4 * word:4 * word + 4] = rng.randrange(1, 1 << 32).to_bytes(4, "big")
+        # the header of the other L4 protocol and of the other IP version
+        for slot in (U_UDP if l4 is U_TCP else U_TCP, U_IPV4 if ip is U_IPV6 else U_IPV6):
+            image[slot[0]:slot[0] + slot[1]] = bytes(rng.randrange(1, 256)
+                                                     for _ in range(slot[1]))
+        item.image = bytes(image)
+        bench.add(item)
+        cases.append((item, frame))
+    await bench.run()
+    bad = [item.received.hex() for item, frame in cases if item.received != frame]
+    problems = [p for item, _ in cases for p in scapy_check(item.received)]
+    assert not bad and not problems, (f"{len(bad)} of {len(cases)} frames changed",
+                                      problems[:4])
+
+
+@cocotb.test()
+async def unsent_bytes_ipv4_header(dut):
+    """An IPv4 header checksum counts only the header bytes that are sent, here with the
+    options popped and overwritten after the parse."""
+    bench = await setup(dut, 38)
+    rng = bench.rng
+    ids = [63] * IMAGE_BYTES
+    for start, length, hid in ((4, 14, 0), (38, 20, 2), (58, 4, 10), (98, 20, 4)):
+        for k in range(start, start + length):
+            ids[k] = hid
+    await bench.configure(0, Config(ids))
+    cases = []
+    for n in range(24):
+        # one option word, so that the header span reaches image bytes 58 to 61
+        while True:
+            frame = bytearray(scapy_frame(rng, "v4tcp", rng.randrange(0, 100), ip_options=True))
+            if frame[14] & 0xF == 6:
+                break
+        item = Item(SLOT_PKT, rng.randrange(PORTS))
+        image = bytearray(IMAGE_BYTES)
+        image[4:18] = frame[0:14]
+        image[38:58] = frame[14:34]
+        image[58:62] = bytes(rng.randrange(1, 256) for _ in range(4))
+        image[98:118] = frame[38:58]
+        item.image = bytes(image)
+        item.hdr_valid = (1 << 0) | (1 << 2) | (1 << 4)
+        tcp = bytearray(frame[38:58])
+        tcp[16:18] = b"\x00\x00"
+        item.csum = [{"ip_kind": model.IP_V4, "ip_off": 38, "l4_kind": model.L4_TCP,
+                      "l4_off": 98, "l4_sum": plain_sum(bytes(frame[26:34]) + bytes(tcp))},
+                     model.no_level()]
+        item.frame = bytes(frame)
+        item.payload_off = 58
+        item.containers_b = {2: rng.getrandbits(8), 3: 0, 4: 0, 5: 0}
+        bench.add(item)
+        cases.append((item, frame))
+    await bench.run()
+    for item, frame in cases:
+        out = item.received
+        header = bytearray(out[14:34])
+        header[10:12] = b"\x00\x00"
+        want = (~plain_sum(bytes(header))) & 0xFFFF
+        got = int.from_bytes(out[24:26], "big")
+        assert got == want, f"ipv4 checksum {got:#x}, sum of the sent header {want:#x}"
+        assert out[34:54] == frame[38:58], "tcp header changed"
 
 
 @cocotb.test()
@@ -1173,8 +1308,9 @@ def parse_vxlan(frame, lane, rng):
     inner = {"ip_kind": model.IP_V4, "ip_off": V_INNER_IP[0],
              "l4_kind": model.L4_TCP if inner_l4 is V_INNER_TCP else model.L4_UDP,
              "l4_off": inner_l4[0], "l4_sum": 0}
+    sent = model.sent_bytes(vxlan_config().hdr_ids, valid)
     for level in (outer, inner):
-        level["l4_sum"] = model.level_sum(image, level)
+        level["l4_sum"] = model.level_sum(image, level, sent)
     item.image = bytes(image)
     item.hdr_valid = valid
     item.csum = [outer, inner]

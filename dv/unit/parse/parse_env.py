@@ -27,7 +27,7 @@ PORT_W = 2
 COMMIT_PARSE_LOAD, COMMIT_LOAD, COMMIT_SWITCH = 8, 4, 1
 
 # lgs_cfg_wr_t targets
-CFG_ENTRY, CFG_POLICY, CFG_GLOBAL = 0, 1, 2
+CFG_ENTRY, CFG_POLICY, CFG_GLOBAL, CFG_DEPARSE_HDR_ID = 0, 1, 2, 3
 
 
 def cfg_beat(target, index, chunk, last, data):
@@ -79,6 +79,9 @@ class ParseEnv:
         self.pause_from = None
         self.pause_until = None
         self.commits = []
+        # the deparser's header ids, which the checksum sums follow
+        self.hdr_shadow = [0] * 256
+        self.hdr_banks = [[0] * 256, [0] * 256]
         self.ctrl_queue = deque()
         self.ctrl_expect = deque()
         self.pending_frames = [deque() for _ in range(NUM_PORTS)]
@@ -167,6 +170,15 @@ class ParseEnv:
         self.cfg_queue.append(cfg_beat(CFG_GLOBAL, 0, 0, True, cfg.global_word()))
         self.written_cfg = cfg
 
+    def program_hdr_ids(self, hdr_ids):
+        """Queue the deparser's header id entries, 16 image bytes to a beat."""
+        for index in range(16):
+            data = 0
+            for i in range(16):
+                data |= hdr_ids[16 * index + i] << (6 * i)
+            self.cfg_queue.append(cfg_beat(CFG_DEPARSE_HDR_ID, index, 0, True, data))
+        self.hdr_shadow = list(hdr_ids)
+
     async def commit(self, watchdog=20000):
         """Load the stages, then have the parser drain and copy, then switch the epoch."""
         while self.cfg_queue:
@@ -197,6 +209,8 @@ class ParseEnv:
         self.credits = [CREDITS] * NUM_PORTS
         self.credit_events = []
         self.epoch = 0
+        self.hdr_shadow = [0] * 256
+        self.hdr_banks = [[0] * 256, [0] * 256]
         self.active_cfg = reset_config()
         self.shadow_cfg = None
         self.written_cfg = reset_config()
@@ -275,7 +289,7 @@ class ParseEnv:
         if s["buf_ptr"] != f.ptr:
             self.error(f"cycle {self.cycle}: port {port} order, buf_ptr {s['buf_ptr']} "
                        f"expected {f.ptr}")
-        res = parse(f.cfg, f.data, port, f.pop_cycle)
+        res = parse(f.cfg, f.data, port, f.pop_cycle, self.hdr_banks[f.epoch])
         diffs = compare(s, res, len(f.data), port)
         if s["epoch"] != f.epoch:
             diffs.append(f"epoch {s['epoch']} expected {f.epoch}")
@@ -392,6 +406,7 @@ class ParseEnv:
         if self.commit_state == "load":
             # the stages' copy, during which the parser keeps admitting
             commit = COMMIT_LOAD | ((self.epoch ^ 1) << 1)
+            self.hdr_banks[self.epoch ^ 1] = list(self.hdr_shadow)
             self.commit_state = "copy"
             self.copy_left = self.copy_cycles
         elif self.commit_state == "copy" and self.copy_left:

@@ -141,12 +141,17 @@ def be16(data, pos):
     return (data[pos] << 8) | data[pos + 1]
 
 
-def region_sum(img, start, skip):
-    """Sum of image bytes from start to 255 in words from start, skip and skip + 1 as zero."""
+def region_sum(img, start, skip, sent=None):
+    """Sum of image bytes from start to 255 in words from start, skip and skip + 1 as zero,
+    and given the sent bytes, every byte that is not sent as zero."""
     data = bytearray(img[start:256])
     for pos in (skip, skip + 1):
         if start <= pos < 256:
             data[pos - start] = 0
+    if sent is not None:
+        for pos in range(start, 256):
+            if not sent[pos]:
+                data[pos - start] = 0
     if len(data) % 2:
         data.append(0)
     return ones_sum(be16(data, i) for i in range(0, len(data), 2))
@@ -175,8 +180,14 @@ class Result:
     steps: int
 
 
-def parse(cfg: Config, frame: bytes, port: int, ts: int):
-    """Parse one frame as the parser documentation specifies."""
+def sent_bytes(hdr_ids, hdr_valid):
+    """Image bytes that the deparser would send, from its header id of every byte."""
+    return [bool((hdr_valid >> hdr_ids[k]) & 1) for k in range(256)]
+
+
+def parse(cfg: Config, frame: bytes, port: int, ts: int, hdr_ids=None):
+    """Parse one frame as the parser documentation specifies. hdr_ids is the deparser's
+    header id of every image byte in the bank of the frame's epoch, all zero by default."""
     length = len(frame)
     limit = min(length, WINDOW)
     state, cursor = cfg.init_state, 0
@@ -298,11 +309,12 @@ def parse(cfg: Config, frame: bytes, port: int, ts: int):
     h[H_TIME_LO] = ts & 0xFFFF
     h[H_TIME_HI] = (ts >> 16) & 0xFFFF
 
-    # l4 sums over the finished image, each without its own checksum field
+    # l4 sums over the sent bytes of the finished image, each without its own checksum field
+    sent = sent_bytes(hdr_ids or [0] * 256, hdr)
     for k, lv in enumerate(levels):
         if lv.l4_kind != L4_NONE:
             skip = lv.l4_off + (16 if lv.l4_kind == L4_TCP else 6)
-            lv.l4_sum = ones_sum([addr_sum[k], region_sum(img, lv.l4_off, skip)])
+            lv.l4_sum = ones_sum([addr_sum[k], region_sum(img, lv.l4_off, skip, sent)])
     return Result(kind, perr, policy, cursor, hdr, img, h, b, levels, steps)
 
 

@@ -11,10 +11,10 @@ from scapy.packet import Raw
 
 import parse_graphs as g
 from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
-from parse_model import (IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET, PERR_LEN_MATCH,
-                         PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK, PERR_TRUNC,
-                         POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP, SLOT_PKT, SLOT_PUNT,
-                         Entry, ones_sum, region_sum)
+from parse_model import (CLS_W, IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET,
+                         PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK,
+                         PERR_TRUNC, POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP,
+                         SLOT_PKT, SLOT_PUNT, Entry, FieldExtract, cnt, ones_sum, region_sum)
 
 MIN_FRAME = 60
 
@@ -569,6 +569,70 @@ async def test_csum_levels(dut):
         # image bytes that no extract wrote are zero
         assert img[g.IMG_L4 + 8:g.IMG_VXLAN] == bytes(g.IMG_VXLAN - g.IMG_L4 - 8)
         assert img[g.IMG_INNER_L4 + 20:] == bytes(256 - g.IMG_INNER_L4 - 20)
+
+
+def plain_sum(data):
+    """One's-complement sum of big-endian words, apart from the model."""
+    if len(data) % 2:
+        data = data + b"\x00"
+    total = 0
+    for i in range(0, len(data), 2):
+        total += (data[i] << 8) | data[i + 1]
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+@cocotb.test()
+async def test_csum_sent_bytes(dut):
+    """The region sums count only image bytes that the deparser would send, by the header ids
+    of the slot's epoch bank: TCP ports also extracted into W60, whose bytes have a header id
+    that no entry marks, are left out, and counted once a commit gives them the Ethernet id."""
+    rng = random.Random(27)
+    env = ParseEnv(dut, seed=27, gnt_prob=0.8)
+    entries = g.standard_entries()
+    for e in entries:
+        if e.state == g.TCP:
+            e.fx = e.fx + [FieldExtract(0, 4, cnt(CLS_W, 60))]
+    cfg = g.make_config(entries, policy=POLICY_CONTINUE)
+    unsent = 50
+    ids = [unsent] * 256
+    for k in range(g.IMG_L4, g.IMG_L4 + 20):
+        ids[k] = g.HDR_TCP
+    # the same ids with every byte past the tcp header under the ethernet header
+    counted = ids[:g.IMG_L4 + 20] + [g.HDR_ETH] * (256 - g.IMG_L4 - 20)
+    await env.start()
+    env.program(cfg)
+    env.program_hdr_ids(ids)
+    await env.commit()
+    mac = dict(dst="02:00:00:00:00:01", src="02:00:00:00:00:02")
+    cases = []
+    for phase in ("left_out", "counted"):
+        if phase == "counted":
+            await finish(env, 20000)
+            env.program_hdr_ids(counted)
+            await env.commit()
+        for n in range(24):
+            tcp = TCP(sport=rng.randrange(1024, 65535), dport=rng.randrange(1, 65535),
+                      seq=rng.getrandbits(32), flags="PA")
+            if n % 2:
+                ip = IPv6(src="2001:db8::7", dst=f"2001:db8::{rng.randrange(1, 65535):x}")
+            else:
+                ip = IP(src=f"10.1.{rng.randrange(256)}.{rng.randrange(256)}", dst="10.2.3.4")
+            pkt = Ether(bytes(Ether(**mac) / ip / tcp / payload(rng, rng.randrange(0, 80))))
+            f = env.add_frame(rng.randrange(4), pad(pkt))
+            cases.append((phase, pkt, f))
+    await finish(env, 20000)
+    slots = {f.ident: s for f, _, s, _ in env.results}
+    assert len(slots) == len(cases)
+    for phase, pkt, f in cases:
+        s = slots[f.ident]
+        raw = bytes(pkt[TCP])[:20]
+        header = raw[:16] + b"\x00\x00" + raw[18:20]
+        addrs = bytes(pkt)[26:34] if IP in pkt else bytes(pkt)[22:54]
+        parts = [addrs, header] + ([raw[0:4]] if phase == "counted" else [])
+        want = plain_sum(b"".join(parts))
+        assert s["w"][60] == int.from_bytes(raw[0:4], "big"), hex(s["w"][60])
+        assert s["l4_sum0"] == want, (phase, hex(s["l4_sum0"]), hex(want))
 
 
 @cocotb.test()
