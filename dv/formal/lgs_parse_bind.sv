@@ -56,8 +56,7 @@ bind lgs_parse_finish lgs_parse_finish_sva u_finish_sva (
 bind lgs_parse_dispatch lgs_parse_dispatch_sva u_dispatch_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .commit_i       (commit_i),
-    .copy_i         (copy_o),
+    .epoch_i        (epoch_i),
     .share_i        (share_i),
     .ctx_active_i   (ctx_active_i),
     .ctx_port_i     (ctx_port_i),
@@ -66,5 +65,6 @@ bind lgs_parse_dispatch lgs_parse_dispatch_sva u_dispatch_sva (
     .admit_valid_i  (admit_valid_o),
     .admit_engine_i (admit_engine_o),
     .admit_local_i  (admit_local_o),
-    .admit_i        (admit_o)
+    .admit_i        (admit_o),
+    .admit_bank_i   (admit_bank_o)
 );

@@ -2,21 +2,22 @@ module lgs_parse_dispatch_sva
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 #(
-    parameter bit CHECK_INPUTS = 1'b1
+    parameter bit CHECK_INPUTS  = 1'b1,
+    parameter bit STEADY_SHARES = 1'b0
 ) (
-    input logic                                        clk_i,
-    input logic                                        rst_ni,
-    input lgs_commit_t                                 commit_i,
-    input logic                                        copy_i,
-    input logic             [NumPorts-1:0][ShareW-1:0] share_i,
-    input logic             [  NumCtx-1:0]             ctx_active_i,
-    input logic             [  NumCtx-1:0][ PortW-1:0] ctx_port_i,
-    input logic                                        release_valid_i,
-    input logic             [   PortW-1:0]             release_port_i,
-    input logic                                        admit_valid_i,
-    input logic             [ EngineW-1:0]             admit_engine_i,
-    input logic             [  LocalW-1:0]             admit_local_i,
-    input lgs_parse_admit_t                            admit_i
+    input logic                                                     clk_i,
+    input logic                                                     rst_ni,
+    input logic                                                     epoch_i,
+    input logic             [        1:0][NumPorts-1:0][ShareW-1:0] share_i,
+    input logic             [ NumCtx-1:0]                           ctx_active_i,
+    input logic             [ NumCtx-1:0][   PortW-1:0]             ctx_port_i,
+    input logic                                                     release_valid_i,
+    input logic             [  PortW-1:0]                           release_port_i,
+    input logic                                                     admit_valid_i,
+    input logic             [EngineW-1:0]                           admit_engine_i,
+    input logic             [ LocalW-1:0]                           admit_local_i,
+    input lgs_parse_admit_t                                         admit_i,
+    input logic                                                     admit_bank_i
 );
 
   // frames of each port admitted and not yet released, counted at the ports
@@ -41,11 +42,13 @@ module lgs_parse_dispatch_sva
     end
   end
 
-  // contexts that each port holds, with an admission of this cycle, against its share
+  // contexts that each port holds, with an admission of this cycle, against the share of the
+  // epoch that the admission carries
   logic [NumPorts-1:0][CtxCountW-1:0] held;
   logic                               flight_ok;
   logic                               share_ok;
   logic                               release_ok;
+  logic                               steady_ok;
   logic                               ctx_free_ok;
 
   always_comb begin
@@ -58,37 +61,37 @@ module lgs_parse_dispatch_sva
     flight_ok  = 1'b1;
     share_ok   = 1'b1;
     release_ok = 1'b1;
+    steady_ok  = 1'b1;
     for (int p = 0; p < NumPorts; p++) begin
-      flight_ok  = flight_ok && (!admit_port[p] || flight_q[p] < InFlightW'(ReorderDepth));
-      share_ok   = share_ok && held[p] + CtxCountW'(admit_port[p]) <= CtxCountW'(share_i[p]);
+      flight_ok = flight_ok && (!admit_port[p] || flight_q[p] < InFlightW'(ReorderDepth));
+      share_ok   = share_ok && (!admit_port[p] ||
+                                held[p] + 1'b1 <= CtxCountW'(share_i[admit_i.epoch][p]));
       release_ok = release_ok && (!release_port[p] || flight_q[p] != '0);
+      steady_ok  = steady_ok && held[p] + CtxCountW'(admit_port[p]) <=
+                   CtxCountW'(share_i[epoch_i][p]);
     end
     ctx_free_ok = !admit_valid_i || !ctx_active_i[{admit_engine_i, admit_local_i}];
   end
 
-  // a commit pauses admission from the cycle after its parse_load pulse to the cycle after
-  // its switch_epoch pulse, and the parse configuration is copied inside the pause while no
-  // context is in use and nothing is admitted
-  logic paused_q;
-  logic resume_q;
-  logic copy_ok;
+  // an admission carries the epoch that epoch_i had two cycles before, which the dispatcher
+  // registers and decides with, on admit_bank_o too. the dispatcher has no commit input, so no
+  // commit holds up an admission
+  logic epoch_q1;
+  logic epoch_q2;
+  logic bank_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      paused_q <= 1'b0;
-      resume_q <= 1'b0;
+      epoch_q1 <= 1'b0;
+      epoch_q2 <= 1'b0;
     end else begin
-      if (commit_i.parse_load) begin
-        paused_q <= 1'b1;
-      end else if (resume_q) begin
-        paused_q <= 1'b0;
-      end
-      resume_q <= paused_q && commit_i.switch_epoch;
+      epoch_q1 <= epoch_i;
+      epoch_q2 <= epoch_q1;
     end
   end
 
   always_comb begin
-    copy_ok = !copy_i || (paused_q && ctx_active_i == '0 && !admit_valid_i);
+    bank_ok = !admit_valid_i || (admit_i.epoch == epoch_q2 && admit_bank_i == admit_i.epoch);
   end
 
   // the assertions are written out rather than with the assertion macros,
@@ -113,6 +116,14 @@ module lgs_parse_dispatch_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) flight_ok)
   else $error("%m: DispatchFlight_A");
 
+  // while the epoch and the shares never change, the contexts of a port never exceed its
+  // share, which keeps the induction of the share proof short
+  if (STEADY_SHARES) begin : g_steady
+    DispatchShareHeld_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) steady_ok)
+    else $error("%m: DispatchShareHeld_A");
+  end
+
   DispatchShare_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) share_ok)
   else $error("%m: DispatchShare_A");
@@ -121,12 +132,8 @@ module lgs_parse_dispatch_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) ctx_free_ok)
   else $error("%m: DispatchCtxFree_A");
 
-  DispatchPause_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) !(paused_q && admit_valid_i))
-  else $error("%m: DispatchPause_A");
-
-  DispatchCopy_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) copy_ok)
-  else $error("%m: DispatchCopy_A");
+  DispatchBank_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) bank_ok)
+  else $error("%m: DispatchBank_A");
 
 endmodule

@@ -23,7 +23,10 @@ module lgs_parse
 
     // configuration and commit
     input  lgs_cfg_wr_t cfg_i,
+    // the parser loads at parse_load and follows the switch through epoch_i
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lgs_commit_t commit_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        commit_busy_o,
     input  logic        epoch_i,
     output logic        admit_valid_o,
@@ -49,29 +52,35 @@ module lgs_parse
     end
   end
 
-  // configuration store
-  logic                                                      copy;
-  lgs_parse_global_t                                         parse_global;
-  logic              [ParseTcamEntries-1:0]                  entry_valid;
-  logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_value;
-  logic              [ParseTcamEntries-1:0][       KeyW-1:0] entry_mask;
-  lgs_parse_action_t [ParseTcamEntries-1:0]                  entry_action;
-  logic              [      NumEngines-1:0][ParseStateW-1:0] policy_state;
-  lgs_policy_e       [      NumEngines-1:0]                  policy;
+  // configuration store, two banks selected by the epoch of each frame. the commit loads the
+  // bank of the epoch before the current one, which no frame reads any more, so admission
+  // never waits for it
+  lgs_parse_global_t [           1:0]                                 parse_global;
+  logic              [           1:0][ParseTcamEntries-1:0]           entry_valid;
+  logic              [           1:0][ParseTcamEntries-1:0][KeyW-1:0] entry_value;
+  logic              [           1:0][ParseTcamEntries-1:0][KeyW-1:0] entry_mask;
+  lgs_parse_action_t [           1:0][ParseTcamEntries-1:0]           entry_action;
+  logic              [NumEngines-1:0][     ParseStateW-1:0]           policy_state;
+  logic              [NumEngines-1:0]                                 policy_bank;
+  lgs_policy_e       [NumEngines-1:0]                                 policy;
 
   lgs_parse_tcam u_tcam (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (cfg_i),
-      .copy_i        (copy),
+      .copy_i        (commit_i.parse_load),
+      .copy_bank_i   (commit_i.bank),
       .valid_o       (entry_valid),
       .value_o       (entry_value),
       .mask_o        (entry_mask),
       .action_o      (entry_action),
       .policy_state_i(policy_state),
+      .policy_bank_i (policy_bank),
       .policy_o      (policy),
       .global_o      (parse_global)
   );
+
+  assign commit_busy_o = 1'b0;
 
   // admission
   logic                                                             admit_valid;
@@ -101,10 +110,7 @@ module lgs_parse
       .credit_return_i(credit_return_i),
       .epoch_i        (epoch_i),
       .time_i         (time_q),
-      .commit_i       (commit_i),
-      .commit_busy_o  (commit_busy_o),
-      .copy_o         (copy),
-      .share_i        (parse_global.share),
+      .share_i        ({parse_global[1].share, parse_global[0].share}),
       .ctx_active_i   (ctx_active),
       .ctx_done_i     (ctx_done),
       .ctx_late_i     (ctx_late),
@@ -158,7 +164,7 @@ module lgs_parse
         .alloc_valid_i (admit_valid && (admit_engine == EngineW'(e))),
         .alloc_ctx_i   (admit_local),
         .alloc_i       (admit),
-        .init_i        (parse_global.init),
+        .init_i        ({parse_global[1].init, parse_global[0].init}),
         .win_ann_i     (win_ann),
         .win_wr_i      (win_wr),
         .entry_valid_i (entry_valid),
@@ -166,6 +172,7 @@ module lgs_parse
         .entry_mask_i  (entry_mask),
         .entry_action_i(entry_action),
         .policy_state_o(policy_state[e]),
+        .policy_bank_o (policy_bank[e]),
         .policy_i      (policy[e]),
         .active_o      (ctx_active[e*CtxPerEngine+:CtxPerEngine]),
         .done_o        (ctx_done[e*CtxPerEngine+:CtxPerEngine]),
@@ -306,6 +313,25 @@ module lgs_parse
                 !rst_ni)
   end
   `LGS_ASSERT(ContextCount_A, active_count == ctx_used_q, clk_i, !rst_ni)
+
+`ifndef SYNTHESIS
+  // a commit loads only a bank that no context reads and no admission in progress takes
+  logic [NumCtx-1:0] ctx_bank_q;
+  logic              load_in_use;
+
+  always_ff @(posedge clk_i) begin
+    if (admit_valid) ctx_bank_q[admit_tag] <= admit.epoch;
+  end
+
+  always_comb begin
+    load_in_use = admit_valid && (admit.epoch == commit_i.bank);
+    for (int c = 0; c < NumCtx; c++) begin
+      load_in_use |= ctx_active[c] && (ctx_bank_q[c] == commit_i.bank);
+    end
+  end
+`endif
+
+  `LGS_ASSERT_NEVER(LoadBankIdle_A, commit_i.parse_load && load_in_use, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(SlotKindKnown_A, slot_o.meta.kind, clk_i, !rst_ni)
   `LGS_ASSERT_KNOWN(PopKnown_A, desc_pop_o, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(AdmitDisabled_A, admit_valid && !enable_i, clk_i, !rst_ni)

@@ -15,13 +15,7 @@ module lgs_parse_dispatch
     input  logic             [  NumPorts-1:0]                                credit_return_i,
     input  logic                                                             epoch_i,
     input  logic             [     TimeW-1:0]                                time_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the parser keeps one active copy and copies it at parse_load, not at load
-    input  lgs_commit_t                                                      commit_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                                             commit_busy_o,
-    output logic                                                             copy_o,
-    input  logic             [  NumPorts-1:0][  ShareW-1:0]                  share_i,
+    input  logic             [           1:0][NumPorts-1:0][     ShareW-1:0] share_i,
     input  logic             [    NumCtx-1:0]                                ctx_active_i,
     input  logic             [    NumCtx-1:0]                                ctx_done_i,
     input  logic             [    NumCtx-1:0]                                ctx_late_i,
@@ -38,17 +32,8 @@ module lgs_parse_dispatch
     output logic                                                             admit_bank_o
 );
 
-  typedef enum logic [1:0] {
-    DispRun   = 2'd0,
-    DispDrain = 2'd1,
-    DispHold  = 2'd2
-  } disp_state_e;
-
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
-  disp_state_e                                   state_q;
-  disp_state_e                                   state_d;
-  logic                                          busy_q;
   logic            [NumPorts-1:0][  CreditW-1:0] credit_q;
   logic            [NumPorts-1:0][CtxCountW-1:0] in_use_q;
   logic            [NumPorts-1:0][InFlightW-1:0] in_flight_q;
@@ -84,34 +69,6 @@ module lgs_parse_dispatch
   logic             [    CtxW-1:0] admit_flat_q;
   lgs_parse_admit_t                admit_q;
   logic             [NumPorts-1:0] pop_q;
-
-  // commit pause, until no context is in use or about to be
-  logic                            empty;
-
-  assign empty = (ctx_active_i == '0) && !admit_valid_q;
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      DispRun:   if (commit_i.parse_load) state_d = DispDrain;
-      DispDrain: if (empty) state_d = DispHold;
-      DispHold:  if (commit_i.switch_epoch) state_d = DispRun;
-      default:   state_d = DispRun;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= DispRun;
-      busy_q  <= 1'b0;
-    end else begin
-      state_q <= state_d;
-      busy_q  <= state_d == DispDrain;
-    end
-  end
-
-  assign commit_busy_o = busy_q;
-  assign copy_o        = (state_q == DispDrain) && empty;
 
   // engine choice: the fewest contexts started or waiting to start, among engines with a free
   // context and fewer than two per step slot. a frame that has taken LateSteps steps or has
@@ -254,7 +211,7 @@ module lgs_parse_dispatch
 
   assign over_share_o = over_share_q;
 
-  // port choice
+  // port choice, under the shares of the epoch that the admission is stamped with
   logic [NumPorts-1:0] eligible;
   logic [NumPorts-1:0] grant;
   logic [   PortW-1:0] grant_idx;
@@ -262,10 +219,9 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_q && (state_q == DispRun) && !commit_i.parse_load && desc_valid_q[p] &&
-                    (credit_q[p] != '0) &&
+      eligible[p] = enable_q && desc_valid_q[p] && (credit_q[p] != '0) &&
                     (in_flight_q[p] < InFlightW'(ReorderDepth)) &&
-                    (in_use_q[p] < CtxCountW'(share_i[p])) &&
+                    (in_use_q[p] < CtxCountW'(share_i[epoch_q][p])) &&
                     !recent1_q[p] && !recent2_q[p];
     end
   end
@@ -360,6 +316,5 @@ module lgs_parse_dispatch
   `LGS_ASSERT_INIT(CreditsFit_A, Credits <= LaneCreditsMax)
   `LGS_ASSERT_INIT(LoadFits_A, EngineLoadMax <= CtxPerEngine)
   `LGS_ASSERT(OnePop_A, $onehot0(desc_pop_o), clk_i, !rst_ni)
-  `LGS_ASSERT(NoAdmitPaused_A, state_q != DispRun |-> !admit, clk_i, !rst_ni)
 
 endmodule

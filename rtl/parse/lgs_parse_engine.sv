@@ -4,32 +4,33 @@ module lgs_parse_engine
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                                       clk_i,
-    input  logic                                                       rst_ni,
-    input  logic               [         EngineW-1:0]                  engine_i,
-    input  logic                                                       alloc_valid_i,
-    input  logic               [          LocalW-1:0]                  alloc_ctx_i,
-    input  lgs_parse_admit_t                                           alloc_i,
-    input  lgs_parse_init_t                                            init_i,
-    input  lgs_parse_win_ann_t [        NumPorts-1:0]                  win_ann_i,
-    input  lgs_parse_win_wr_t  [        NumPorts-1:0]                  win_wr_i,
-    input  logic               [ParseTcamEntries-1:0]                  entry_valid_i,
-    input  logic               [ParseTcamEntries-1:0][       KeyW-1:0] entry_value_i,
-    input  logic               [ParseTcamEntries-1:0][       KeyW-1:0] entry_mask_i,
-    input  lgs_parse_action_t  [ParseTcamEntries-1:0]                  entry_action_i,
-    output logic               [     ParseStateW-1:0]                  policy_state_o,
-    input  lgs_policy_e                                                policy_i,
-    output logic               [    CtxPerEngine-1:0]                  active_o,
-    output logic               [    CtxPerEngine-1:0]                  done_o,
-    output logic               [    CtxPerEngine-1:0]                  late_o,
-    output logic               [    CtxPerEngine-1:0][      PortW-1:0] port_o,
-    output logic               [    CtxPerEngine-1:0]                  free_o,
-    input  logic               [        NumPorts-1:0][       SeqW-1:0] head_seq_i,
-    input  logic               [        NumPorts-1:0]                  over_share_i,
-    output logic               [        NumPorts-1:0][EngineSlotW-1:0] first_o,
-    output lgs_parse_offer_t                                           offer_o,
-    output lgs_parse_result_t                                          result_o,
-    input  logic                                                       taken_i
+    input  logic                                                                  clk_i,
+    input  logic                                                                  rst_ni,
+    input  logic               [     EngineW-1:0]                                 engine_i,
+    input  logic                                                                  alloc_valid_i,
+    input  logic               [      LocalW-1:0]                                 alloc_ctx_i,
+    input  lgs_parse_admit_t                                                      alloc_i,
+    input  lgs_parse_init_t    [             1:0]                                 init_i,
+    input  lgs_parse_win_ann_t [    NumPorts-1:0]                                 win_ann_i,
+    input  lgs_parse_win_wr_t  [    NumPorts-1:0]                                 win_wr_i,
+    input  logic               [             1:0][ParseTcamEntries-1:0]           entry_valid_i,
+    input  logic               [             1:0][ParseTcamEntries-1:0][KeyW-1:0] entry_value_i,
+    input  logic               [             1:0][ParseTcamEntries-1:0][KeyW-1:0] entry_mask_i,
+    input  lgs_parse_action_t  [             1:0][ParseTcamEntries-1:0]           entry_action_i,
+    output logic               [ ParseStateW-1:0]                                 policy_state_o,
+    output logic                                                                  policy_bank_o,
+    input  lgs_policy_e                                                           policy_i,
+    output logic               [CtxPerEngine-1:0]                                 active_o,
+    output logic               [CtxPerEngine-1:0]                                 done_o,
+    output logic               [CtxPerEngine-1:0]                                 late_o,
+    output logic               [CtxPerEngine-1:0][           PortW-1:0]           port_o,
+    output logic               [CtxPerEngine-1:0]                                 free_o,
+    input  logic               [    NumPorts-1:0][            SeqW-1:0]           head_seq_i,
+    input  logic               [    NumPorts-1:0]                                 over_share_i,
+    output logic               [    NumPorts-1:0][     EngineSlotW-1:0]           first_o,
+    output lgs_parse_offer_t                                                      offer_o,
+    output lgs_parse_result_t                                                     result_o,
+    input  logic                                                                  taken_i
 );
 
   lgs_parse_ctx_view_t [CtxPerEngine-1:0]                       view;
@@ -111,6 +112,7 @@ module lgs_parse_engine
       .rst_ni       (rst_ni),
       .alloc_valid_i(alloc_valid_i),
       .alloc_ctx_i  (alloc_ctx_i),
+      .alloc_bank_i (alloc_i.epoch),
       .init_i       (init_i),
       .view_i       (view),
       .key_i        (key),
@@ -128,6 +130,7 @@ module lgs_parse_engine
   );
 
   assign policy_state_o = step.state;
+  assign policy_bank_o  = step.bank;
 
   // window of the stepping context, taken in the use cycle
   lgs_parse_window u_window (

@@ -4,14 +4,19 @@ module lgs_parse_hit
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  lgs_parse_key_t                           key_i,
-    input  lgs_parse_action_t [ParseTcamEntries-1:0] action_i,
-    output lgs_parse_read_t                          read_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  lgs_parse_key_t                                key_i,
+    input  lgs_parse_action_t [1:0][ParseTcamEntries-1:0] action_i,
+    output lgs_parse_read_t                               read_o
 );
 
   localparam int unsigned Levels = $clog2(ParseTcamEntries);
+
+  // actions of the bank of the frame in the read cycle
+  lgs_parse_action_t [ParseTcamEntries-1:0] action;
+
+  assign action = action_i[key_i.bank];
 
   // first hit, one pair level at a time, the lower entry of a pair winning
   for (genvar l = 0; l <= Levels; l++) begin : g_level
@@ -22,7 +27,7 @@ module lgs_parse_hit
 
     if (l == 0) begin : g_leaf
       assign any   = key_i.hits;
-      assign entry = action_i;
+      assign entry = action;
     end else begin : g_pair
       for (genvar i = 0; i < Width; i++) begin : g_node
         assign any[i] = g_level[l-1].any[2*i] || g_level[l-1].any[2*i+1];

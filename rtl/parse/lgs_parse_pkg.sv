@@ -256,12 +256,14 @@ package lgs_parse_pkg;
     logic [PosW-1:0]                  pos1;
     logic [StepW-1:0]                 steps;
     logic [NumStacks-1:0][DepthW-1:0] depth;
+    logic                             bank;
   } lgs_parse_loop_t;
 
   // key cycle result: the lookahead and the compare of every entry
   typedef struct packed {
     logic                        valid;
     logic [LocalW-1:0]           ctx;
+    logic                        bank;
     logic [LookaheadW-1:0]       lookahead;
     logic                        trunc0;
     logic                        trunc1;
@@ -284,6 +286,7 @@ package lgs_parse_pkg;
     logic                                  valid;
     logic [LocalW-1:0]                     ctx;
     logic                                  last;
+    logic                                  bank;
     lgs_perr_e                             perr;
     logic [ParseStateW-1:0]                state;
     logic [CursorW-1:0]                    cursor;

@@ -8,7 +8,8 @@ module lgs_parse_step
     input  logic                                                    rst_ni,
     input  logic                                                    alloc_valid_i,
     input  logic                [      LocalW-1:0]                  alloc_ctx_i,
-    input  lgs_parse_init_t                                         init_i,
+    input  logic                                                    alloc_bank_i,
+    input  lgs_parse_init_t     [             1:0]                  init_i,
     input  lgs_parse_ctx_view_t [CtxPerEngine-1:0]                  view_i,
     // only the context and the valid of the key cycle are needed
     /* verilator lint_off UNUSEDSIGNAL */
@@ -70,6 +71,7 @@ module lgs_parse_step
     step_d = '0;
     step_d.valid = read_i.valid && !term_q[uc] && !(kill_i && (kill_ctx_i == uc));
     step_d.ctx = uc;
+    step_d.bank = cv.bank;
     if (!read_i.hit) begin
       step_d.perr = PerrMiss;
     end else if (budget) begin
@@ -292,14 +294,15 @@ module lgs_parse_step
         term_q[kill_ctx_i] <= 1'b1;
       end
 
-      // a new frame
+      // a new frame, started from the global entry of the bank of its epoch
       if (alloc_valid_i) begin
-        loop_q[alloc_ctx_i].state  <= init_i.state;
+        loop_q[alloc_ctx_i].state  <= init_i[alloc_bank_i].state;
         loop_q[alloc_ctx_i].cursor <= '0;
-        loop_q[alloc_ctx_i].pos0   <= PosW'(init_i.off0);
-        loop_q[alloc_ctx_i].pos1   <= PosW'(init_i.off1);
+        loop_q[alloc_ctx_i].pos0   <= PosW'(init_i[alloc_bank_i].off0);
+        loop_q[alloc_ctx_i].pos1   <= PosW'(init_i[alloc_bank_i].off1);
         loop_q[alloc_ctx_i].steps  <= '0;
         loop_q[alloc_ctx_i].depth  <= '0;
+        loop_q[alloc_ctx_i].bank   <= alloc_bank_i;
         term_q[alloc_ctx_i]        <= 1'b0;
         started_q[alloc_ctx_i]     <= 1'b0;
       end
