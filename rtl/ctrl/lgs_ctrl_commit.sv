@@ -24,7 +24,8 @@ module lgs_ctrl_commit
     output logic [1:0][InflightW-1:0] inflight_o
 );
 
-  // admit pulses of the old bank may still arrive a few cycles after the switch
+  // admission goes on through a commit, and a frame decided before the switch reaches
+  // admit_bank_i with the old bank up to the cycle after the switch pulse
   localparam int unsigned DrainGuard = 4;
   localparam int unsigned GuardW = $clog2(DrainGuard + 1);
 
@@ -49,8 +50,9 @@ module lgs_ctrl_commit
 
   assign old_bank_empty = inflight_q[~epoch_q[0]] == '0;
 
-  // the stages and the deparser copy first while the parser still admits old-epoch frames,
-  // then the parser pauses, drains and copies, and the epoch switches
+  // the stages and the deparser copy into the idle bank first, then the parser copies into its
+  // own idle bank, and the epoch switches. admission never stops, and the drain keeps the next
+  // commit off the old bank until no frame of it is left
   always_comb begin
     state_d = state_q;
     commit_d = '0;
@@ -138,5 +140,8 @@ module lgs_ctrl_commit
   `LGS_ASSERT(OnePulse_A, $onehot0({commit_q.load, commit_q.parse_load, commit_q.switch_epoch}),
               clk_i, !rst_ni)
   `LGS_ASSERT(LoadTargetsIdleBank_A, commit_q.load |-> commit_q.bank != epoch_q[0], clk_i, !rst_ni)
+  `LGS_ASSERT(LoadBankDrained_A,
+              (commit_q.load || commit_q.parse_load) |-> inflight_q[commit_q.bank] == '0, clk_i,
+              !rst_ni)
 
 endmodule

@@ -253,7 +253,9 @@ class Env:
         self.tbl_ready_prob = 0.7
         self.tbl_latency = (5, 64)
         self.busy_cycles = (0, 10)
-        self.parse_busy_cycles = (0, 10)
+        # the parser loads its idle bank at parse_load without raising busy, so busy after
+        # parse_load is off by default and only checks that the engine still waits for it
+        self.parse_busy_cycles = (0, 0)
         self.ctrl_hold = False
         self.clear_logs()
         self._axil = None
@@ -423,7 +425,7 @@ class Env:
             if commit["load"] or commit["parse_load"] or commit["switch"]:
                 self.commits.append(dict(commit, cycle=c, epoch_bank=int(d.epoch_bank.value),
                                          busy=c <= self.busy_until))
-            # the stages' copy after load, the parser's drain after parse_load
+            # the stages' copy after load, and busy after parse_load when a test asks for it
             if commit["load"] or commit["parse_load"]:
                 lo, hi = self.busy_cycles if commit["load"] else self.parse_busy_cycles
                 length = self.rng.randint(lo, hi)

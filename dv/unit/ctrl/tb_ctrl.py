@@ -523,8 +523,8 @@ async def test_commit_epochs(dut):
             assert loads[0]["bank"] == 1 - bank_before
             assert load == env.w_handshakes[3] + 5, (env.w_handshakes, load)
 
-            # the parser is told to drain only once the stages' copy is over, and the epoch
-            # switches once the parser has drained, each one cycle after the busy input falls
+            # the parser is told to load only once the stages' copy is over, and the epoch
+            # switches once busy is low after it, each one cycle after the busy input falls
             copy_busy = [c for c in env.busy_log if c < parse_load]
             drain_busy = [c for c in env.busy_log if c > parse_load]
             assert parse_load == max([load + 3] + [c + 2 for c in copy_busy]), (load, copy_busy, parse_load)
