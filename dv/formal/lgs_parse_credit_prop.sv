@@ -7,25 +7,22 @@ module lgs_parse_credit_prop
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                       enable_i,
-    input lgs_frame_desc_t [NumPorts-1:0]             desc_i,
-    input logic            [NumPorts-1:0]             desc_valid_i,
-    input logic            [NumPorts-1:0]             credit_return_i,
-    input logic                                       epoch_i,
-    input logic            [   TimeW-1:0]             time_i,
-    input lgs_commit_t                                commit_i,
-    input logic            [NumPorts-1:0][ShareW-1:0] share_i,
-    input logic            [  NumCtx-1:0]             ctx_active_i,
-    input logic            [  NumCtx-1:0]             ctx_done_i,
-    input logic                                       release_valid_i,
-    input logic            [   PortW-1:0]             release_port_i
+    input logic                                                     enable_i,
+    input lgs_frame_desc_t [NumPorts-1:0]                           desc_i,
+    input logic            [NumPorts-1:0]                           desc_valid_i,
+    input logic            [NumPorts-1:0]                           credit_return_i,
+    input logic                                                     epoch_i,
+    input logic            [   TimeW-1:0]                           time_i,
+    input logic            [         1:0][NumPorts-1:0][ShareW-1:0] share_i,
+    input logic            [  NumCtx-1:0]                           ctx_active_i,
+    input logic            [  NumCtx-1:0]                           ctx_done_i,
+    input logic                                                     release_valid_i,
+    input logic            [   PortW-1:0]                           release_port_i
 );
 
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
   logic             [NumPorts-1:0] desc_pop;
-  logic                            commit_busy;
-  logic                            copy;
   logic                            admit_valid;
   logic             [ EngineW-1:0] admit_engine;
   logic             [  LocalW-1:0] admit_local;
@@ -45,9 +42,6 @@ module lgs_parse_credit_prop
       .credit_return_i(credit_return_i),
       .epoch_i        (epoch_i),
       .time_i         (time_i),
-      .commit_i       (commit_i),
-      .commit_busy_o  (commit_busy),
-      .copy_o         (copy),
       .share_i        (share_i),
       .ctx_active_i   (ctx_active_i),
       .ctx_done_i     (ctx_done_i),

@@ -5,7 +5,8 @@ module lgs_parse_dispatch_prop
     parameter int unsigned                NUM_STAGES = NumStagesDefault,
     parameter bit                         CTX_MODEL  = 1'b1,
     parameter int unsigned                LIVE_CTX   = NumCtx,
-    parameter bit          [NumPorts-1:0] TRAFFIC    = '1
+    parameter bit          [NumPorts-1:0] TRAFFIC    = '1,
+    parameter bit                         COMMITS    = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,8 +17,6 @@ module lgs_parse_dispatch_prop
     input logic            [  NumPorts-1:0]                                credit_return_i,
     input logic            [     TimeW-1:0]                                time_i,
     input logic                                                            load_i,
-    input logic                                                            bank_i,
-    input logic                                                            parse_load_i,
     input logic                                                            switch_i,
     input logic            [  NumPorts-1:0][  ShareW-1:0]                  share_i,
     input logic            [    NumCtx-1:0]                                finish_i,
@@ -32,8 +31,6 @@ module lgs_parse_dispatch_prop
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
   logic             [NumPorts-1:0]            desc_pop;
-  logic                                       commit_busy;
-  logic                                       copy;
   logic             [NumPorts-1:0]            over_share;
   logic                                       admit_valid;
   logic             [ EngineW-1:0]            admit_engine;
@@ -98,63 +95,37 @@ module lgs_parse_dispatch_prop
     end
   end
 
-  // commits in the order of the command engine: parse_load when the parser is not busy, then
-  // switch_epoch at least two cycles later when it is not busy, with the epoch moving on in
-  // the cycle of the switch. load and bank are free
-  typedef enum logic [1:0] {
-    CommitIdle,
-    CommitParse,
-    CommitWait
-  } commit_state_e;
+  // commits as the command engine makes them: the epoch moves on at a switch, and a load
+  // writes the shares of the idle bank, the bank of the epoch before the current one. neither
+  // comes within DrainGuard cycles of a switch, as the engine's drain keeps them apart
+  localparam int unsigned DrainGuard = 4;
+  localparam int unsigned GuardW = $clog2(DrainGuard + 1);
 
-  commit_state_e                            commit_state_q;
-  logic                                     parse_load_q;
-  logic                                     switch_q;
-  logic                                     epoch_q;
-  lgs_commit_t                              commit;
-  logic          [NumPorts-1:0][ShareW-1:0] share_q;
+  logic                                        epoch_q;
+  logic [GuardW-1:0]                           guard_q;
+  logic                                        settled;
+  logic [       1:0][NumPorts-1:0][ShareW-1:0] share_q;
+
+  assign settled = guard_q == GuardW'(DrainGuard);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_state_q <= CommitIdle;
-      parse_load_q   <= 1'b0;
-      switch_q       <= 1'b0;
-      epoch_q        <= 1'b0;
-    end else begin
-      parse_load_q <= 1'b0;
-      switch_q     <= 1'b0;
-      unique case (commit_state_q)
-        CommitIdle: begin
-          if (parse_load_i && !commit_busy) begin
-            parse_load_q   <= 1'b1;
-            commit_state_q <= CommitParse;
-          end
-        end
-        CommitParse: commit_state_q <= CommitWait;
-        CommitWait: begin
-          if (switch_i && !commit_busy) begin
-            switch_q       <= 1'b1;
-            epoch_q        <= !epoch_q;
-            commit_state_q <= CommitIdle;
-          end
-        end
-        default:     commit_state_q <= CommitIdle;
-      endcase
+      epoch_q <= 1'b0;
+      guard_q <= '0;
+    end else if (COMMITS && switch_i && settled) begin
+      epoch_q <= !epoch_q;
+      guard_q <= '0;
+    end else if (!settled) begin
+      guard_q <= guard_q + 1'b1;
     end
   end
 
-  // the active share changes only with the copy of the parse configuration
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || copy) begin
-      share_q <= share_i;
+    if (!rst_ni) begin
+      share_q <= {2{share_i}};
+    end else if (COMMITS && load_i && settled && !switch_i) begin
+      share_q[!epoch_q] <= share_i;
     end
-  end
-
-  always_comb begin
-    commit.parse_load   = parse_load_q;
-    commit.load         = load_i;
-    commit.bank         = bank_i;
-    commit.switch_epoch = switch_q;
   end
 
   lgs_parse_dispatch #(
@@ -169,9 +140,6 @@ module lgs_parse_dispatch_prop
       .credit_return_i(credit_return_i),
       .epoch_i        (epoch_q),
       .time_i         (time_i),
-      .commit_i       (commit),
-      .commit_busy_o  (commit_busy),
-      .copy_o         (copy),
       .share_i        (share_q),
       .ctx_active_i   (active),
       .ctx_done_i     (done),
@@ -190,12 +158,12 @@ module lgs_parse_dispatch_prop
   );
 
   lgs_parse_dispatch_sva #(
-      .CHECK_INPUTS(1'b0)
+      .CHECK_INPUTS (1'b0),
+      .STEADY_SHARES(!COMMITS)
   ) u_sva (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .commit_i       (commit),
-      .copy_i         (copy),
+      .epoch_i        (epoch_q),
       .share_i        (share_q),
       .ctx_active_i   (active),
       .ctx_port_i     (port),
@@ -204,7 +172,8 @@ module lgs_parse_dispatch_prop
       .admit_valid_i  (admit_valid),
       .admit_engine_i (admit_engine),
       .admit_local_i  (admit_local),
-      .admit_i        (admit)
+      .admit_i        (admit),
+      .admit_bank_i   (admit_bank)
   );
 
   lgs_formal_start u_start (
@@ -232,18 +201,22 @@ module lgs_parse_dispatch_prop
       for (int p = 0; p < NumPorts; p++) begin
         assume (!credit_return_i[p] || owed_q[p] != '0);
         if (CTX_MODEL) begin
-          assume (share_q[p] >= ShareW'((NumCtx - LIVE_CTX) / NumPorts));
+          assume (share_q[0][p] >= ShareW'((NumCtx - LIVE_CTX) / NumPorts));
+          assume (share_q[1][p] >= ShareW'((NumCtx - LIVE_CTX) / NumPorts));
         end
       end
       assume (!release_valid_i || u_sva.flight_q[release_port_i] != '0);
+      if (!COMMITS) begin
+        assume (share_q[0] == share_q[1]);
+      end
     end
   end
 
-  // a port at its share, a context reused, an admission right after a commit, and a copy
-  // after the pause waited for a context
+  // a port at its share, a context reused, and admissions of two epochs in consecutive
+  // cycles
   logic [NumCtx-1:0] reused_q;
-  logic              resumed_q;
-  logic              drained_q;
+  logic              admit_valid_q;
+  logic              admit_epoch_q;
   logic              live_held;
 
   always_comb begin
@@ -255,29 +228,24 @@ module lgs_parse_dispatch_prop
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reused_q  <= '0;
-      resumed_q <= 1'b0;
-      drained_q <= 1'b0;
+      reused_q      <= '0;
+      admit_valid_q <= 1'b0;
+      admit_epoch_q <= 1'b0;
     end else begin
-      if (!u_sva.paused_q) begin
-        drained_q <= 1'b0;
-      end else if (active != '0) begin
-        drained_q <= 1'b1;
-      end
       if (admit_valid) begin
         reused_q[admit_ctx] <= 1'b1;
       end
-      resumed_q <= u_sva.resume_q;
+      admit_valid_q <= admit_valid;
+      admit_epoch_q <= admit.epoch;
     end
   end
 
   always_comb begin
     if (rst_ni) begin
       ShareLimit_C :
-      cover (u_sva.held[1] == CtxCountW'(share_q[1]) && live_held && desc_valid_i[1]);
+      cover (u_sva.held[1] == CtxCountW'(share_q[epoch_q][1]) && live_held && desc_valid_i[1]);
       Reused_C : cover (admit_valid && reused_q[admit_ctx]);
-      Resumed_C : cover (admit_valid && resumed_q);
-      Drained_C : cover (copy && drained_q);
+      EpochSwitch_C : cover (admit_valid && admit_valid_q && admit.epoch != admit_epoch_q);
     end
   end
 

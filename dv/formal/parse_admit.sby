@@ -1,12 +1,12 @@
 [tasks]
-commit
+epoch
 share
 flight
 cover
 cover_full
 
 [options]
-commit: mode prove
+epoch: mode prove
 share: mode prove
 share: depth 4
 flight: mode bmc
@@ -17,23 +17,22 @@ cover_full: mode cover
 cover_full: depth 24
 
 [engines]
-commit: abc pdr
+epoch: abc pdr
 share: smtbmc yices
 flight: abc bmc3
 cover: smtbmc yices
 cover_full: smtbmc yices
 
 [script]
-commit: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=0 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
-share: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=1 -G LIVE_CTX=16 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
+epoch: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=0 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
+share: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=1 -G LIVE_CTX=16 -G COMMITS=0 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
 flight: read_slang -DSYNTHESIS -G NUM_STAGES=12 -G CTX_MODEL=0 -G TRAFFIC=1 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
 cover: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=1 -G LIVE_CTX=16 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
 cover_full: read_slang -DSYNTHESIS -G NUM_STAGES=8 -G CTX_MODEL=1 -I rtl/include -f rtl/lgs_common.f rtl/parse/lgs_parse_pkg.sv rtl/parse/lgs_parse_dispatch.sv lgs_parse_dispatch_sva.sv lgs_formal_start.sv lgs_parse_dispatch_prop.sv --top lgs_parse_dispatch_prop
 prep -top lgs_parse_dispatch_prop
-commit: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchFlight_A lgs_parse_dispatch_prop/u_sva.DispatchShare_A lgs_parse_dispatch_prop/u_sva.DispatchCtxFree_A
-share: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchFlight_A lgs_parse_dispatch_prop/u_sva.DispatchPause_A lgs_parse_dispatch_prop/u_sva.DispatchCopy_A
-flight: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchShare_A lgs_parse_dispatch_prop/u_sva.DispatchCtxFree_A lgs_parse_dispatch_prop/u_sva.DispatchPause_A lgs_parse_dispatch_prop/u_sva.DispatchCopy_A
-cover: chformal -cover -remove lgs_parse_dispatch_prop/Resumed_C lgs_parse_dispatch_prop/Drained_C
+epoch: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchFlight_A lgs_parse_dispatch_prop/u_sva.DispatchShare_A lgs_parse_dispatch_prop/u_sva.DispatchCtxFree_A
+share: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchFlight_A lgs_parse_dispatch_prop/u_sva.DispatchBank_A
+flight: chformal -assert -remove lgs_parse_dispatch_prop/u_sva.DispatchShare_A lgs_parse_dispatch_prop/u_sva.DispatchCtxFree_A lgs_parse_dispatch_prop/u_sva.DispatchBank_A
 
 [files]
 lgs_formal_start.sv
