@@ -24,7 +24,15 @@ DESC_W = 23
 PORT_W = 2
 
 # lgs_commit_t fields
-COMMIT_PARSE_LOAD, COMMIT_LOAD, COMMIT_SWITCH = 8, 4, 1
+COMMIT_PARSE_LOAD, COMMIT_LOAD, COMMIT_BANK, COMMIT_SWITCH = 8, 4, 2, 1
+
+# a frame popped in cycle n carries the epoch that epoch_i had in cycle n - 2, because the
+# dispatcher registers epoch_i and decides the admission a cycle before the pop
+EPOCH_LAG = 2
+
+# cycles after the switch that the command engine waits before its drain can end, with every
+# old-epoch frame out, as lgs_ctrl's drain guard
+DRAIN_GUARD = 4
 
 # lgs_cfg_wr_t targets
 CFG_ENTRY, CFG_POLICY, CFG_GLOBAL = 0, 1, 2
@@ -51,6 +59,7 @@ class Frame:
         self.ident = ident
         self.ptr = None
         self.pop_cycle = None
+        self.desc_cycle = None
         self.epoch = None
         self.cfg = None
 
@@ -76,9 +85,10 @@ class ParseEnv:
         self.copy_cycles = copy_cycles
         self.copy_left = 0
         self.load_cycle = None
-        self.pause_from = None
-        self.pause_until = None
+        self.switch_cycle = None
         self.commits = []
+        # epoch and configuration driven in each of the last cycles, newest last
+        self.epoch_log = deque([(0, None)] * (EPOCH_LAG + 1), maxlen=EPOCH_LAG + 1)
         self.ctrl_queue = deque()
         self.ctrl_expect = deque()
         self.pending_frames = [deque() for _ in range(NUM_PORTS)]
@@ -97,7 +107,6 @@ class ParseEnv:
         self.last_slot_port = None
         self.last_ts_pipe = None
         self.enable = 1
-        self.switch_cycle = None
         self.reset_cycles = 0
         self.after_reset = None
         self.next_ident = 0
@@ -168,16 +177,27 @@ class ParseEnv:
         self.written_cfg = cfg
 
     async def commit(self, watchdog=20000):
-        """Load the stages, then have the parser drain and copy, then switch the epoch."""
+        """Run a commit as the command engine does, up to the end of its drain.
+
+        The stages load, the parser loads its idle bank at parse_load, the epoch switches two
+        cycles later, and the commit stays in progress until no old-epoch frame is left.
+        """
         while self.cfg_queue:
             await FallingEdge(self.dut.clk_i)
         self.commit_state = "load"
         start = self.cycle
-        while self.commit_state is not None:
+        while self.commit_state != "drain":
             await FallingEdge(self.dut.clk_i)
             if self.cycle - start > watchdog:
-                raise AssertionError("watchdog: commit never finished")
-        await FallingEdge(self.dut.clk_i)
+                raise AssertionError("watchdog: commit never switched")
+        while self.cycle < self.switch_cycle + DRAIN_GUARD or self.old_in_flight():
+            await FallingEdge(self.dut.clk_i)
+            if self.cycle - start > watchdog:
+                raise AssertionError("watchdog: commit never drained")
+        self.commit_state = None
+
+    def old_in_flight(self):
+        return sum(1 for q in self.in_flight for f in q if f.epoch != self.epoch)
 
     def send_ctrl(self, scrub, stage, op, array, clear, index, operand):
         self.ctrl_queue.append((scrub, stage, op, array, clear, index, operand))
@@ -198,11 +218,11 @@ class ParseEnv:
         self.credit_events = []
         self.epoch = 0
         self.active_cfg = reset_config()
+        self.epoch_log.extend([(0, self.active_cfg)] * (EPOCH_LAG + 1))
         self.shadow_cfg = None
         self.written_cfg = reset_config()
         self.cfg_queue.clear()
         self.commit_state = None
-        self.pause_from = None
         self.ctrl_queue.clear()
         self.ctrl_expect.clear()
         self.last_slot_port = None
@@ -232,14 +252,8 @@ class ParseEnv:
 
     def _sample_outputs(self):
         dut = self.dut
-        busy = int(dut.commit_busy_o.value)
-        if self.commit_state == "wait":
-            if self.cycle == self.load_cycle + 1 and not busy:
-                self.error(f"cycle {self.cycle}: commit_busy_o low in the cycle after load")
-            elif self.cycle >= self.load_cycle + 2 and not busy:
-                self.commit_state = "settle"
-        elif busy:
-            self.error(f"cycle {self.cycle}: commit_busy_o without a commit")
+        if int(dut.commit_busy_o.value):
+            self.error(f"cycle {self.cycle}: commit_busy_o asserted")
         slot = int(dut.slot_o.value)
         perr_evt = int(dut.perr_evt_o.value)
         kind = (slot >> KIND_LSB) & 7
@@ -339,6 +353,7 @@ class ParseEnv:
                     self.mem[p][(f.ptr + i) % BUF_WORDS] = chunk + junk
                 self.buf_head[p] = (self.buf_head[p] + nb) % BUF_WORDS
                 self.buf_used[p] += nb
+                f.desc_cycle = self.cycle
                 self.desc_fifo[p].append(f)
         desc = 0
         valid = 0
@@ -397,24 +412,29 @@ class ParseEnv:
         elif self.commit_state == "copy" and self.copy_left:
             self.copy_left -= 1
         elif self.commit_state == "copy":
-            commit = COMMIT_PARSE_LOAD
-            self.commit_state = "wait"
+            # the parser loads the bank of the epoch before the current one, which the drain of
+            # the previous commit has emptied
+            bank = self.epoch ^ 1
+            commit = COMMIT_PARSE_LOAD | (bank << 1)
+            self.commit_state = "settle"
             self.load_cycle = self.cycle
-            self.pause_from = self.cycle + 1
-            self.pause_until = None
             self.shadow_cfg = self.written_cfg
+            if self.old_in_flight():
+                self.error(f"cycle {self.cycle}: parse_load of bank {bank} with frames of it "
+                           "in flight")
         elif self.commit_state == "settle":
             # lgs_ctrl registers the busy input before it switches
             self.commit_state = "switch"
         elif self.commit_state == "switch":
-            commit = COMMIT_SWITCH
-            self.commit_state = None
+            commit = COMMIT_SWITCH | ((self.epoch ^ 1) << 1)
+            self.commit_state = "drain"
             self.epoch ^= 1
             self.active_cfg = self.shadow_cfg
-            self.pause_until = self.cycle
+            self.switch_cycle = self.cycle
             self.commits.append((self.load_cycle, self.cycle))
         dut.commit_i.value = commit
         dut.epoch_i.value = self.epoch
+        self.epoch_log.append((self.epoch, self.active_cfg))
 
         # control requests
         if self.ctrl_queue:
@@ -442,19 +462,18 @@ class ParseEnv:
                 self.error(f"cycle {self.cycle}: admission while enable_i is low")
             if self.credits[p] <= 0:
                 self.error(f"cycle {self.cycle}: port {p} admitted without a credit")
-            if self.pause_from is not None and self.cycle >= self.pause_from and \
-                    (self.pause_until is None or self.cycle <= self.pause_until):
-                self.error(f"cycle {self.cycle}: admission while a commit is pending")
-            if int(dut.admit_bank_o.value) != self.epoch:
-                self.error(f"cycle {self.cycle}: admit_bank_o differs from epoch_i")
+            epoch, cfg = self.epoch_log[0]
+            if int(dut.admit_bank_o.value) != epoch:
+                self.error(f"cycle {self.cycle}: admit_bank_o differs from epoch_i "
+                           f"{EPOCH_LAG} cycles before")
             self.credits[p] -= 1
             self.pop_log.append((self.cycle, p))
             if self.credit_on_admit is not None:
                 self.credit_events.append((self.cycle + self.rng.randint(*self.credit_on_admit), p))
             f = self.desc_fifo[p].popleft()
             f.pop_cycle = self.cycle
-            f.epoch = self.epoch
-            f.cfg = self.active_cfg
+            f.epoch = epoch
+            f.cfg = cfg
             self.in_flight[p].append(f)
         if self.ctrl_queue and int(dut.ctrl_req_ready_o.value):
             self.ctrl_accepts.append(self.cycle)

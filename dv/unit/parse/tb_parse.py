@@ -10,18 +10,13 @@ from scapy.layers.vxlan import VXLAN
 from scapy.packet import Raw
 
 import parse_graphs as g
-from parse_env import CFG_POLICY, ParseEnv, cfg_beat, reset_config
+from parse_env import CFG_POLICY, EPOCH_LAG, ParseEnv, cfg_beat, reset_config
 from parse_model import (IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET, PERR_LEN_MATCH,
                          PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK, PERR_TRUNC,
                          POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP, SLOT_PKT, SLOT_PUNT,
-                         Entry, ones_sum, region_sum)
+                         Entry, ones_sum, parse, region_sum)
 
 MIN_FRAME = 60
-
-# commit pause bound of the parser format: window fetch, eight frames of 32 steps in one
-# engine, the extract pipeline and the arbiter, and one slot every two cycles for 64 contexts
-PAUSE_BOUND = 40 + 8 * 32 + 9 + 2 * 64
-
 
 def pad(pkt, length=MIN_FRAME):
     data = bytes(pkt)
@@ -101,28 +96,26 @@ async def finish(env, watchdog):
     env.check()
 
 
-# Cycles from the last old-epoch ts_pipe to the first new-epoch ts_ingress, at most. Finished
-# frames in the reorder stores keep their epoch, so admission may resume before they leave.
-PAUSE_RESUME = 1
+def slot_cycle(result):
+    f, _, _, latency = result
+    return f.pop_cycle + latency
 
 
-def commit_pauses(env, commits):
-    """Pause, longest parse in flight and resume after the last old slot of each commit.
+def switch_pops(env, commits):
+    """Last old-epoch and first new-epoch pop of each commit, and the frames of both epochs.
 
-    The pause runs from the last admission before the switch to the first one after it, and a
-    frame's parse time from its ts_ingress to the cycle after its ts_pipe.
+    Returns, per commit, the cycles of the two pops and the number of old-epoch frames that
+    were still being parsed when the first new-epoch frame was popped.
     """
-    frames = [(f.pop_cycle, f.pop_cycle + latency) for f, _, _, latency in env.results]
     figures = []
     for _, switch in commits:
-        old = [pop for pop, _ in frames if pop < switch]
-        new = [pop for pop, _ in frames if pop > switch]
+        old = [r for r in env.results if r[0].pop_cycle <= switch + EPOCH_LAG - 1]
+        new = [r for r in env.results if r[0].pop_cycle >= switch + EPOCH_LAG]
         if not old or not new:
             continue
-        last_old = max(old)
-        longest = max(slot - pop for pop, slot in frames if pop <= last_old and slot - 1 >= last_old)
-        last_ts_pipe = max(slot - 1 for pop, slot in frames if pop < switch)
-        figures.append((min(new) - last_old, longest, min(new) - last_ts_pipe))
+        first_new = min(r[0].pop_cycle for r in new)
+        overlap = sum(1 for r in old if slot_cycle(r) > first_new)
+        figures.append((max(r[0].pop_cycle for r in old), first_new, overlap))
     return figures
 
 
@@ -335,26 +328,32 @@ async def test_enable_and_credits(dut):
 
 
 @cocotb.test()
-async def test_commit_pause(dut):
-    """A commit under traffic pauses admission, drains and switches the epoch."""
+async def test_commit_no_pause(dut):
+    """Commits under traffic keep admitting, and every frame gets the policy of its epoch."""
     rng = random.Random(18)
     env = ParseEnv(dut, seed=18, gnt_prob=0.8)
     await env.setup(g.standard_config(policy=POLICY_DROP))
     for policy in (POLICY_CPU, POLICY_CONTINUE, None):
+        if policy is not None:
+            env.program(g.standard_config(policy=policy))
+        while env.cfg_queue:
+            await FallingEdge(dut.clk_i)
         for _ in range(100):
             frame = rng.choice(good_frames(rng) + [f for f, _ in error_frames(rng)])
             env.add_frame(rng.randrange(4), frame)
-        for _ in range(80):
+        for _ in range(60):
             await FallingEdge(dut.clk_i)
         if policy is not None:
-            env.program(g.standard_config(policy=policy))
             await env.commit()
     await finish(env, 40000)
     assert len(env.commits) == 3
-    pauses = [switch - load for load, switch in env.commits]
-    dut._log.info(f"commit pauses {pauses} cycles")
-    # the bound of the parser format document, with every window word granted within 10 cycles
-    assert max(pauses) <= PAUSE_BOUND, pauses
+    figures = switch_pops(env, env.commits[1:])
+    dut._log.info(f"last old-epoch pop, first new-epoch pop and old-epoch frames still parsed "
+                  f"then, per commit {figures} (switches {[s for _, s in env.commits[1:]]})")
+    # frames waited at every commit, and the first new-epoch frame went in while old-epoch
+    # frames were still parsed
+    assert len(figures) == 2, figures
+    assert all(first - last <= 3 and overlap > 0 for last, first, overlap in figures), figures
     epochs = {f.epoch for f, _, _, _ in env.results}
     assert epochs == {0, 1}, epochs
     policies = {r.policy for _, r, _, _ in env.results if r.perr}
@@ -708,40 +707,83 @@ async def test_latency_beside_budget_frames(dut):
     assert max(short_lat) <= 44, f"latency {max(short_lat)} cycles"
 
 
+async def budget_traffic(env, seed, commits):
+    """8-step frames on three ports and a budget frame on port 0 every 40 cycles.
+
+    With `commits` a commit that changes a policy starts every 400 cycles. The traffic and
+    the fetch grants are drawn from `seed`, so two runs from an idle parser see the same
+    inputs. Returns the cycle before the first frame and the frames in order.
+    """
+    env.rng = random.Random(seed)
+    rng = random.Random(seed)
+    policies = [POLICY_CPU, POLICY_DROP, POLICY_CONTINUE]
+    frames = []
+    tasks = []
+    start = env.cycle
+    for cycle in range(1500):
+        await FallingEdge(env.dut.clk_i)
+        if cycle % 4 == 0:
+            for p in (1, 2, 3):
+                frames.append(env.add_frame(p, loop_frame(6, tail=rng.randrange(0, 40))))
+        if cycle % 40 == 0:
+            frames.append(env.add_frame(0, loop_frame(40)))
+        if commits and cycle % 400 == 150 and env.commit_state is None and not env.cfg_queue:
+            # the budget frames end in the loop state, whose policy each commit changes
+            env.program(g.standard_config(policy=POLICY_CONTINUE,
+                                          policies={g.LOOP: policies[len(env.commits) % 3]}))
+            tasks.append(cocotb.start_soon(env.commit()))
+    await env.drain(40000)
+    for task in tasks:
+        await task
+    return start, frames
+
+
 @cocotb.test()
 async def test_commit_beside_budget_frames(dut):
-    """Commits while 8-step and budget frames are in flight: the pause and its bound."""
+    """Commits while 8-step and budget frames are in flight change no frame's timing.
+
+    The same traffic runs twice from an idle parser, with three commits and without, and
+    every frame must be popped and leave the parser in the same cycle in both runs.
+    """
     env = ParseEnv(dut, seed=30, gnt_prob=0.8, credit_delay=(150, 150))
     await env.setup(g.standard_config(policy=POLICY_CONTINUE))
     before = len(env.commits)
-    rng = random.Random(30)
-    policies = [POLICY_CPU, POLICY_DROP, POLICY_CONTINUE]
-    for cycle in range(1500):
+    start, frames = await budget_traffic(env, 30, True)
+    env.check()
+    commits = env.commits[before:]
+    assert len(commits) >= 3, commits
+    figures = switch_pops(env, commits)
+    lat = {f.ident: x for f, _, _, x in env.results}
+    timing = [(f.pop_cycle - start, lat[f.ident]) for f in frames]
+    dut._log.info(f"commits {commits}, last old and first new pop with old frames parsed then "
+                  f"{figures}, pop-to-slot latency of 8-step frames at most "
+                  f"{max(lat[f.ident] for f in frames if f.port != 0)}")
+
+    # budget frames of the old epoch were parsed beside new-epoch frames at every commit,
+    # under their own policy
+    assert len(figures) == len(commits), figures
+    assert all(overlap > 0 for _, _, overlap in figures), figures
+    old_budget_after = [sum(1 for f, r, _, x in env.results if r.perr == PERR_BUDGET
+                            and f.pop_cycle < switch and f.pop_cycle + x > switch)
+                        for _, switch in commits]
+    assert all(n > 0 for n in old_budget_after), old_budget_after
+
+    # the same traffic without commits, after a reset into the same idle state
+    env.reset(5)
+    for _ in range(8):
         await FallingEdge(dut.clk_i)
-        if cycle % 4 == 0:
-            for p in (1, 2, 3):
-                env.add_frame(p, loop_frame(6, tail=rng.randrange(0, 40)))
-        if cycle % 40 == 0:
-            env.add_frame(0, loop_frame(40))
-        if cycle % 400 == 150 and env.commit_state is None and not env.cfg_queue:
-            env.program(g.standard_config(policy=policies[len(env.commits) % 3]))
-            cocotb.start_soon(env.commit())
-    await finish(env, 40000)
-    pauses = [switch - load for load, switch in env.commits[before:]]
-    lat = [x for _, _, _, x in env.results]
-    dut._log.info(f"commit pauses {pauses} cycles, pop-to-slot latency max {max(lat)}")
-    assert len(pauses) >= 3
-    # the first new-epoch frame is stamped one cycle after the last old-epoch ts_pipe
-    figures = commit_pauses(env, env.commits[before:])
-    dut._log.info(f"admission pause, longest parse in flight and resume after the last old "
-                  f"ts_pipe {figures}")
-    assert len(figures) >= 3, figures
-    assert all(pause <= longest and resume <= PAUSE_RESUME for pause, longest, resume in figures), \
-        figures
-    # frames were in flight at every load, and the pause keeps the bound of the parser format
-    # document, with every window word granted within 10 cycles
-    assert min(pauses) > 24, pauses
-    assert max(pauses) <= PAUSE_BOUND, pauses
+    env.buf_head = [0] * 4
+    env.program(g.standard_config(policy=POLICY_CONTINUE))
+    await env.commit()
+    start, frames = await budget_traffic(env, 30, False)
+    env.check()
+    lat = {f.ident: x for f, _, _, x in env.results}
+    quiet = [(f.pop_cycle - start, lat[f.ident]) for f in frames]
+    moved = [i for i, (a, b) in enumerate(zip(timing, quiet)) if a != b]
+    dut._log.info(f"{len(frames)} frames, {len(moved)} with another pop or slot cycle than "
+                  "without the commits")
+    assert len(quiet) == len(timing) and not moved, \
+        f"frame {moved[0]}: {timing[moved[0]]} with commits, {quiet[moved[0]]} without"
 
 
 @cocotb.test()
@@ -786,3 +828,104 @@ async def test_budget_port_beside_line_rate(dut):
     # other ports leave, so the parser stays near its eight steps per cycle
     assert max(short_lat) <= 44, f"latency {max(short_lat)} cycles"
     assert rate >= 7.6, f"{rate:.2f} steps per cycle"
+
+
+def error_loop_frame(zeros):
+    """Ethernet, then `zeros` loop steps, then a byte that no loop entry matches."""
+    eth = bytes(Ether(dst="02:00:00:00:00:01", src="02:00:00:00:00:02", type=g.ETYPE_LOOP))
+    return pad(eth + bytes(zeros) + b"\x5a" + bytes(40))
+
+
+def banked_configs():
+    """Three configurations that parse the loop frames differently.
+
+    The second changes the accepting loop entry, the policy of the loop state and the
+    initial state and offset, so that a frame starts in the loop state at byte 14 and misses
+    on its second step, and lowers the share of port 0 to two contexts. The third goes back
+    to the Ethernet start with another mark and policy.
+    """
+    first = g.standard_config(policy=POLICY_DROP)
+    second = g.standard_config(policy=POLICY_DROP, policies={g.LOOP: POLICY_CPU},
+                               init_state=g.LOOP, init_off0=14, init_off1=3,
+                               share=(2, 16, 16, 16))
+    third = g.standard_config(policy=POLICY_DROP, policies={g.LOOP: POLICY_CONTINUE})
+    for cfg, mark in ((second, g.HDR_LOOP + 1), (third, g.HDR_LOOP + 2)):
+        for e in cfg.entries:
+            if e is not None and e.state == g.LOOP and e.accept:
+                e.marks = [mark]
+    return first, second, third
+
+
+@cocotb.test()
+async def test_commit_banks(dut):
+    """Two commits in a row at one admission per cycle, each frame parsed with its epoch's bank.
+
+    Each commit changes a parse entry, a policy and the initial state while frames of the old
+    epoch are being parsed. Admission goes on in every cycle, the frames popped up to the
+    cycle after the switch carry the old epoch and its configuration, and later ones the new.
+    """
+    env = ParseEnv(dut, seed=32, gnt_prob=1.0, credit_delay=(20, 40))
+    first, second, third = banked_configs()
+    await env.setup(first)
+    rng = random.Random(32)
+    running = [True]
+
+    async def feed():
+        while running[0]:
+            await FallingEdge(dut.clk_i)
+            for p in range(4):
+                while len(env.pending_frames[p]) + len(env.desc_fifo[p]) < 6:
+                    zeros = rng.randrange(4)
+                    frame = loop_frame(zeros, tail=rng.randrange(0, 30)) if rng.random() < 0.7 \
+                        else error_loop_frame(zeros)
+                    env.add_frame(p, frame)
+
+    cocotb.start_soon(feed())
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    before = len(env.commits)
+    env.program(second)
+    await env.commit()
+    env.program(third)
+    await env.commit()
+    for _ in range(200):
+        await FallingEdge(dut.clk_i)
+    running[0] = False
+    await finish(env, 20000)
+
+    commits = env.commits[before:]
+    assert len(commits) == 2, commits
+    start, end = commits[0][0] - 100, commits[-1][1] + 100
+    pops = {c for c, _ in env.pop_log}
+    idle = [c for c in range(start, end + 1) if c not in pops]
+    by_cfg = {id(cfg): [r for r in env.results if r[0].cfg is cfg]
+              for cfg in (first, second, third)}
+    figures = switch_pops(env, commits)
+    ports = [sum(1 for r in by_cfg[id(second)] if r[0].port == p) for p in range(4)]
+    dut._log.info(f"parse_load and switch {commits}, {end - start + 1} cycles with "
+                  f"{len(idle)} without a pop, last old and first new pop with old frames "
+                  f"parsed then {figures}, frames per configuration "
+                  f"{[len(v) for v in by_cfg.values()]}, per port in the second {ports}")
+
+    # admission in every cycle across both commits, and the epoch of each frame taken from
+    # epoch_i two cycles before its pop
+    assert not idle, f"no pop in cycles {idle[:10]}"
+    for (load, switch), (last_old, first_new, overlap) in zip(commits, figures):
+        assert last_old == switch + EPOCH_LAG - 1 and first_new == switch + EPOCH_LAG, \
+            (switch, last_old, first_new)
+        assert overlap >= 8, f"{overlap} old-epoch frames parsed beside the first new one"
+
+    # frames that were parsed across each load kept the old bank, where the new one would have
+    # given another result
+    for (load, switch), old_cfg, new_cfg in zip(commits, (first, second), (second, third)):
+        across = [r for r in by_cfg[id(old_cfg)] if r[0].pop_cycle < load < slot_cycle(r)]
+        differs = sum(1 for f, r, _, _ in across
+                      if parse(new_cfg, f.data, f.port, f.pop_cycle) != r)
+        assert differs >= 8, f"{differs} of {len(across)} frames across the load at {load}"
+    kinds = [{s["kind"] for _, r, s, _ in by_cfg[id(cfg)] if r.perr}
+             for cfg in (first, second, third)]
+    assert kinds == [{SLOT_DROP}, {SLOT_PUNT}, {SLOT_PKT}], kinds
+
+    # the second epoch admitted port 0 under its share of two contexts
+    assert 2 * ports[0] < min(ports[1:]), f"frames per port in the second epoch {ports}"
+    env.check()

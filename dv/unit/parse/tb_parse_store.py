@@ -20,10 +20,6 @@ MIN_FRAME = 60
 ETH_DST = bytes.fromhex("020000000001")
 BUDGET_STEPS = 40
 
-# cycles from the end of the last old-epoch parse (its slot, as it leaves without waiting) to
-# the first new-epoch pop, far below the store drain of the commit case
-PAUSE_AFTER_PARSE = 16
-
 # cycles from a release at the in-flight limit to the next pop of that port
 RESUME_BOUND = 12
 
@@ -457,14 +453,14 @@ async def test_commit_with_store(dut):
     assert any(r.perr == PERR_BUDGET and s["kind"] == SLOT_DROP for _, r, s, _ in old)
     assert any(r.perr == PERR_BUDGET and s["kind"] == SLOT_PUNT for _, r, s, _ in new)
 
-    # the pause ends with the last parse and not with the store drain
+    # new-epoch frames went in while the old-epoch heads were still parsed, and old-epoch
+    # slots left after them
     first_new = min(f.pop_cycle for f, _, _, _ in new)
-    last_parse = max(head_out.values())
     after = sum(1 for r in old if slot_cycle(r) > first_new)
     dut._log.info(f"load {load}, heads out {head_out}, switch {switch}, first new pop "
                   f"{first_new}, {after} old-epoch slots after it, {len(waiting)} frames "
                   f"waited in port 0's store")
-    assert first_new - last_parse <= PAUSE_AFTER_PARSE, (first_new, last_parse)
+    assert first_new < min(head_out.values()), (first_new, head_out)
     assert after >= 8, f"{after} old-epoch slots after the first new-epoch pop"
 
 
