@@ -302,19 +302,19 @@ the changed plan only.
      - The parser pauses dispatch at a commit until old-epoch frames have
        left it, about 108 cycles behind a budget frame.
      - medium
-     - Kept, and the pause does not include the copy of the action words. The
-       stages and the deparser load their idle bank first while the parser
-       still admits old-epoch frames, and only then does the parser pause,
-       drain and copy. The interface manual bounds the pause by the longest
-       parse in flight, and the parser format document bounds that parse by
-       433 cycles with frames of at most 32 steps.
-     - ctrl ``test_commit_epochs`` (order of the load, the parser's load and
-       the switch, frames admitted during the copy); parse
-       ``test_commit_beside_budget_frames`` (four commits with 8-step and
-       budget frames in flight, each pause against the longest parse in
-       flight), ``test_commit_pause``; top level ``tb_targets.latency_commit``
-       at eight stages and ``tb_e2e.commit_with_packets_in_stages`` (old-epoch
-       packets in the stages at the switch)
+     - Fixed. The parse configuration has two banks, selected by the epoch
+       bit of each frame in the compare, the first-hit read, the policy read
+       and the start of the frame, as the settings of the stages are. The
+       commit loads the bank of the epoch before the current one, which the
+       drain of the previous commit has emptied, so the parser never pauses
+       dispatch.
+     - top level ``tb_targets.commits_at_line_rate`` (commits in a row under
+       one frame per clock on four ports); parse ``test_commit_banks`` (two
+       commits in a row at one admission per cycle, each changing an entry,
+       a policy and the initial state, every frame parsed with its epoch's
+       bank), ``test_commit_beside_budget_frames``, ``test_commit_no_pause``;
+       ctrl ``test_commit_epochs``; ``tb_e2e.commit_with_packets_in_stages``
+       (old-epoch packets in the stages at the switch)
    * - DR18
      - Frames queue behind an engine that holds a budget frame, so 8-step
        frames of other ports wait 21 to 36 cycles for a step slot.
@@ -403,12 +403,12 @@ parsed was reviewed with the requirements and the changed plan only.
        spare in about 4,500 cycles, and frames arriving then see up to about
        226 cycles.
      - medium
-     - Kept as in DR17. A commit is a configuration event, the pause is
-       bounded by the longest parse in flight and the latency limit is stated
-       for steady traffic. A second bank of the parse TCAM would double the
-       largest flop array of the block and put a bank select into every
-       compare. The interface manual states the pause and its bound.
-     - top level ``tb_targets.latency_commit`` at eight stages
+     - Fixed with DR17. A commit takes no admission slot, so no frame queues
+       at the ports for it. The second bank adds a third copy of the TCAM
+       entries to the store leaves and a bank select in front of the compare
+       of each key leaf and the first-hit read of each hit leaf (figures in
+       the README).
+     - top level ``tb_targets.commits_at_line_rate``
    * - DR23
      - A store depth taken from measurement breaks the index. With a depth of
        28 and an 8-bit sequence number, frame 256 maps onto the entry of frame

@@ -620,39 +620,34 @@ happens while it is in flight.
    uses. The action words are copied one per cycle, so this step takes 258
    cycles (see the stage format document). The parser keeps admitting frames
    of the current epoch meanwhile, and those frames read the other bank.
-2. The parser stops admission, waits until no frame it has admitted is still
-   being parsed, and copies its own shadow into its single active copy.
-3. Admission resumes with the new epoch, and the command answers StOk with
+2. The parser copies its own shadow into the bank that no frame uses, in one
+   cycle, and keeps admitting frames of the current epoch.
+3. Admission moves on to the new epoch, and the command answers StOk with
    the new epoch number in data bits [15:0].
 
 When the engine is idle and the response FIFO has room, the load of step 1
 reaches the stages and the deparser 5 cycles after the handshake of the fourth
-``CMD_DATA`` write of the ``OpCommit``, and step 2 starts 2 cycles after the
-last cycle of their copy. Consecutive commits return consecutive numbers, the
-first commit after reset returning 1. Every frame admitted before step 3, including the
-frames admitted during step 1, is an old-epoch frame and uses the old
-configuration in every unit, and every frame admitted after it uses the new
-one.
+``CMD_DATA`` write of the ``OpCommit``, step 2 starts 2 cycles after the last
+cycle of their copy, and step 3 comes 2 cycles after step 2. Consecutive
+commits return consecutive numbers, the first commit after reset returning 1.
+Every frame admitted up to the cycle after step 3, including the frames
+admitted during steps 1 and 2, is an old-epoch frame and uses the old
+configuration in every unit, and every frame admitted later uses the new one.
+The parser format document gives the exact cycle.
 
-Only step 2 pauses admission. The pause is set by the frames that are being
-parsed when it starts, and not by the copy of step 1. Old-epoch packets, drop
-tokens and punts that have been parsed and wait for older frames of their port
-keep their epoch and can leave the parser after the first new-epoch frame has
-been admitted. Measured from the ``ts_ingress`` of the last old-epoch frame to
-that of the first new-epoch frame, while frames wait at the ports, the pause is
-at most the parse time of the longest frame in flight. The parse time of a
-frame is its ``ts_pipe`` (the pipeline time stamp, taken when its slot leaves
-the parser) + 1 minus its ``ts_ingress``, and a frame is in flight when its
-``ts_pipe`` is not below the ``ts_ingress`` of the last old-epoch frame. This
-holds at every stage count. The parser format document bounds the parse time
-of the frames in flight.
+No step pauses admission, so a commit takes no admission slot. Old-epoch
+frames that are still being parsed at step 3 go on with the old bank beside
+the new-epoch frames. Old-epoch packets, drop tokens and punts keep their
+epoch and their place in the order of their port, and can leave the parser
+after new-epoch frames have been admitted.
 
 After the switch the commit stays in progress (``STATUS.COMMIT_ACTIVE``) until
 no packet of the previous epoch remains in the pipeline. Packets are counted
 per bank from admission to the deparser (``INFLIGHT``). The engine executes
 other commands in the meantime. An ``OpCommit`` that the engine starts while a
 commit is in progress, from the start of that commit until its drain has
-finished, is answered with StBusy and changes nothing. Because the engine
+finished, is answered with StBusy and changes nothing. The next commit loads
+the bank of the previous epoch, which the drain has freed. Because the engine
 starts a descriptor only after it has answered the one before, a second
 ``OpCommit`` written right behind the first starts after the switch of the
 first and is answered with StBusy unless the drain has finished by then.

@@ -10,11 +10,12 @@ header bytes into the PHV, moves the cursor and names the next state. A frame
 leaves the parser as a packet (``SlotPkt``), a drop token (``SlotDrop``) or a
 punt to the CPU port (``SlotPunt``).
 
-The parser keeps one active copy of its three targets. Configuration beats
-write a shadow copy, and a commit copies the shadow into the active copy while
-no frame is being parsed (see `Commit`_). Every frame is therefore parsed
-with exactly one configuration, and its slot carries the epoch bit that was
-current when it was admitted.
+The parser keeps its three targets in a shadow copy and two banks.
+Configuration beats write the shadow, and a commit copies the shadow into the
+bank that no frame reads (see `Commit`_). Every frame reads the bank given by
+the epoch bit that it was admitted with, in every step, so it is parsed with
+exactly one configuration even when a commit comes while it is parsed, and
+its slot carries that epoch bit.
 
 Parse step
 ^^^^^^^^^^
@@ -294,8 +295,8 @@ Bits     Field             Meaning
 =======  ================  ===================================================
 
 Reset sets every share to 32 and every other field of the global entry, every
-policy (drop) and every TCAM entry (invalid) to zero, in both the shadow and
-the active copy. A share of zero stops admission from its port. Beats with an
+policy (drop) and every TCAM entry (invalid) to zero, in the shadow and in
+both banks. A share of zero stops admission from its port. Beats with an
 index or chunk outside the ranges above are ignored.
 
 PHV contents
@@ -325,7 +326,7 @@ The slot metadata of a frame is listed below. ``meta.ctrl`` is zero.
 Field              Value
 =================  ===========================================================
 ``kind``           ``SlotPkt``, or from the policy of `Error policy`_
-``epoch``          ``epoch_i`` in the cycle of admission
+``epoch``          ``epoch_i`` two cycles before the pop
 ``port``           ingress port
 ``hdr_valid``      header marks applied
 ``perr``           error code, ``PerrNone`` when the frame was accepted
@@ -362,12 +363,11 @@ The admission is made in the cycle of the pop.
 The dispatcher decides at most one admission per cycle. A port is eligible
 when all of the following hold:
 
-* ``enable_i`` was asserted in the cycle before, no commit has paused
-  admission and ``commit_i.parse_load`` is not asserted,
+* ``enable_i`` was asserted in the cycle before,
 * its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
 * it holds a lane credit,
-* its frames hold fewer contexts than its share, counting an admission in
-  progress,
+* its frames hold fewer contexts than its share in the bank of the epoch
+  that the admission carries, counting an admission in progress,
 * fewer than 64 of its frames are in flight (admitted and not yet released
   by the output arbiter),
 * an engine can take a frame (see below),
@@ -506,36 +506,32 @@ Commit
 ^^^^^^
 
 The parser ignores ``commit_i.load``, which loads the banks of the stages and
-the deparser, and keeps admitting frames while they copy. A
-``commit_i.parse_load`` pulse then pauses admission and asserts
-``commit_busy_o`` from the next cycle. The parser keeps one active copy of its
-configuration, so it waits until no frame admitted before the pulse is still
-being parsed. Finished frames in the engines' output registers and in the
-reorder stores need no more of the configuration. They keep their epoch bit
-and leave in their normal order, also after admission has resumed. In the
-first cycle with ``commit_busy_o`` asserted, no context in use and no admission
-pending, the shadow copy of all three targets is copied into the active copy,
-and ``commit_busy_o`` is deasserted in the cycle after. A frame popped in the
-cycle of the ``parse_load`` pulse is parsed with the old configuration.
-Admission resumes with a decision in the cycle after
-``commit_i.switch_epoch``, so the first frame parsed with the new
-configuration carries the new epoch bit. Configuration beats may arrive at any
-time and change the shadow copy only.
+the deparser. At a ``commit_i.parse_load`` pulse the shadow copy of all three
+targets is copied into bank ``commit_i.bank`` at the end of the cycle of the
+pulse. The command engine names the bank of the epoch before the current one,
+which no frame reads any more, because a commit stays in progress until no
+packet of the previous epoch remains (interface manual, Commit and epochs).
+The copy leaves the bank of the current epoch alone, so admission goes on in
+every cycle of a commit, and ``commit_busy_o`` is never asserted.
 
-The pause lasts as long as the slowest frame that is being parsed at the
-``parse_load`` pulse. Such a frame waits for its window. Because no frame is
-admitted during the pause, its engine then holds at most eight frames of up to
-32 steps, and since the engine takes a step in every cycle in which one of
-them is ready, all of them end within 256 cycles. The frame then takes 10
-cycles for the extract pipeline and the move of its slot to the engine's
-output register, which frees its context. With every window word granted
-within 10 cycles of its request, the pause is therefore at most 40 + 256 + 10
-= 306 cycles from the ``parse_load`` pulse to the deassertion of
-``commit_busy_o``. In the block the port buffer takes a window of four words
-within 13 cycles of its first request (interface manual, Port buffer reads),
-so there the pause is at most 13 + 256 + 10 = 279 cycles. With frames of at
-most eight steps it is far shorter, because no frame holds a step slot for
-more than 24 cycles.
+Every read of the configuration for a frame takes the bank of the frame's
+epoch bit: the TCAM compare and the first-hit read of each step, the policy
+of the state in which the frame ends, and ``init_state``, ``init_off0`` and
+``init_off1`` at its start. A frame popped in cycle ``n`` carries the epoch
+bit of ``epoch_i`` in cycle ``n - 2``, because ``epoch_i`` is registered and
+the admission is decided in the cycle before the pop. With
+``commit_i.switch_epoch`` and the new ``epoch_i`` in cycle ``s``, the frames
+popped up to cycle ``s + 1`` are old-epoch frames and are parsed with the old
+bank, and the frames popped from cycle ``s + 2`` on are parsed with the new
+one. Old-epoch frames still being parsed then go on beside the new ones, and
+their slots keep their place in the order of their port.
+
+The shares of the global entry are admission policy, not frame state. An
+admission is decided under the shares of the bank of the epoch that it
+carries, so new shares apply from the first new-epoch admission. When a share
+falls, the frames admitted under the old one keep their contexts, and the port
+is admitted again once it holds fewer contexts than the new share.
+Configuration beats may arrive at any time and change the shadow copy only.
 
 Capacity and latency
 ^^^^^^^^^^^^^^^^^^^^

@@ -736,11 +736,14 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   store line (offer, write, release wait and hand-off) takes 8 to 14 cycles
   against the 10 of the latency budget, so a few cycles of release wait
   while the budget port drains its backlog take them over.
-- A commit under full line rate adds its pause to the latency of the frames
-  behind it until the traffic eases, because the parser admits at most one
-  frame per cycle: in `tb_targets.latency_commit` the pause was 31 cycles and
-  2,134 of 3,200 frames took 201 to 218 cycles. The latency target is stated
-  for steady traffic (design review DR17 and DR22).
+- The second bank of the parse configuration, which lets a commit run
+  without pausing admission (design review DR17 and DR22), costs cells and
+  pins. Each of the eight `lgs_parse_store` leaves holds a shadow and two
+  banks of its 16 entries and drives both banks (53,837 cells against 34,685
+  with one active copy, and 9,088 output bits), above the 40,000 cells of a
+  layout leaf, and `lgs_parse_policy` grows from 11,580 to 20,822 cells. Every
+  `lgs_parse_key` and `lgs_parse_hit` leaf takes the entries of both banks,
+  20,736 and 51,968 bits of them.
 - A port of frames of 16 steps or more is held by its context share (32 of
   the 64 contexts at reset) and its step share alone. With the other ports
   idle it kept its 100GbE line rate at 16 and 32 steps
