@@ -59,7 +59,6 @@ class Frame:
         self.ident = ident
         self.ptr = None
         self.pop_cycle = None
-        self.desc_cycle = None
         self.epoch = None
         self.cfg = None
 
@@ -353,7 +352,6 @@ class ParseEnv:
                     self.mem[p][(f.ptr + i) % BUF_WORDS] = chunk + junk
                 self.buf_head[p] = (self.buf_head[p] + nb) % BUF_WORDS
                 self.buf_used[p] += nb
-                f.desc_cycle = self.cycle
                 self.desc_fifo[p].append(f)
         desc = 0
         valid = 0
@@ -406,7 +404,7 @@ class ParseEnv:
         commit = 0
         if self.commit_state == "load":
             # the stages' copy, during which the parser keeps admitting
-            commit = COMMIT_LOAD | ((self.epoch ^ 1) << 1)
+            commit = COMMIT_LOAD | (COMMIT_BANK if self.epoch == 0 else 0)
             self.commit_state = "copy"
             self.copy_left = self.copy_cycles
         elif self.commit_state == "copy" and self.copy_left:
@@ -415,7 +413,7 @@ class ParseEnv:
             # the parser loads the bank of the epoch before the current one, which the drain of
             # the previous commit has emptied
             bank = self.epoch ^ 1
-            commit = COMMIT_PARSE_LOAD | (bank << 1)
+            commit = COMMIT_PARSE_LOAD | (COMMIT_BANK if bank else 0)
             self.commit_state = "settle"
             self.load_cycle = self.cycle
             self.shadow_cfg = self.written_cfg
@@ -426,7 +424,7 @@ class ParseEnv:
             # lgs_ctrl registers the busy input before it switches
             self.commit_state = "switch"
         elif self.commit_state == "switch":
-            commit = COMMIT_SWITCH | ((self.epoch ^ 1) << 1)
+            commit = COMMIT_SWITCH | (COMMIT_BANK if self.epoch == 0 else 0)
             self.commit_state = "drain"
             self.epoch ^= 1
             self.active_cfg = self.shadow_cfg
