@@ -743,7 +743,11 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   with one active copy, and 9,088 output bits), above the 40,000 cells of a
   layout leaf, and `lgs_parse_policy` grows from 11,580 to 20,822 cells. Every
   `lgs_parse_key` and `lgs_parse_hit` leaf takes the entries of both banks,
-  20,736 and 51,968 bits of them.
+  20,736 and 51,968 bits of them. The key leaf selects the bank before the
+  compare, and synthesis merges that select into the compare gates behind the
+  lookahead, so it grows from 47,447 to 56,537 cells and its WC setup slack
+  falls from +108.3 to +49.7 ps (BC hold +53.1 ps, before its boundary
+  models). The hit leaf has not been timed with the second bank.
 - A port of frames of 16 steps or more is held by its context share (32 of
   the 64 contexts at reset) and its step share alone. With the other ports
   idle it kept its 100GbE line rate at 16 and 32 steps
