@@ -4,6 +4,69 @@ set children $::env(UNIT_CHILDREN)
 set timed_netlist [file join $::env(RESULTS_DIR) 1_3_timed.v]
 set partial [file join $::env(REPORTS_DIR) timing_partial.txt]
 
+# Recovery and removal are timed on every clear pin. Below lgs_top each unit
+# takes rst_ni from a stage flop of lgs_top with the input delay of data, and
+# its boundary model keeps the reset checks as setup and hold arcs of rst_ni.
+proc constrain_reset { design } {
+  global sta_recovery_removal_checks_enabled
+  set sta_recovery_removal_checks_enabled 1
+  set port [get_ports -quiet rst_ni]
+  if { $design ne "lgs_top" || [llength $port] == 0 } {
+    return
+  }
+
+  # The raw rst_ni of lgs_top is asynchronous and reaches only the clear pins
+  # of the synchronizer and of the reset stage flops. It is not timed, because
+  # at its release the stage flops and the second synchronizer flop hold zero
+  # and the first synchronizer flop resolves in the second.
+  set clears {}
+  set nets [get_nets rst_ni]
+  while { [llength $nets] > 0 } {
+    set nets [lassign $nets net]
+    foreach pin [get_pins -quiet -of_objects $net] {
+      if { [get_property $pin direction] ne "input" } {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if { [get_property [get_lib_cells -of_objects $cell] is_buffer] } {
+        lappend nets {*}[get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
+      } elseif { [get_property $pin lib_pin_name] in {RESETN SETN} } {
+        lappend clears $pin
+      } else {
+        error "rst_ni of $design reaches [get_full_name $pin], which is no clear pin"
+      }
+    }
+  }
+  set_false_path -from $port -to $clears
+  return [llength $clears]
+}
+
+# Paths of the reset: from rst_ni, and in lgs_top from the stage flops into
+# the rst_ni pins of the units.
+proc reset_path_args { design children } {
+  if { $design ne "lgs_top" } {
+    return [list -from [get_ports rst_ni]]
+  }
+  set pins {}
+  foreach cell [get_cells *] {
+    if { [lsearch -exact $children [get_property $cell ref_name]] >= 0 } {
+      lappend pins {*}[get_pins -of_objects $cell -filter "lib_pin_name == rst_ni"]
+    }
+  }
+  return [list -to $pins]
+}
+
+# loads of rst_ni inside the unit
+proc reset_loads {} {
+  set loads 0
+  foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
+    if { [get_property $pin direction] eq "input" } {
+      incr loads
+    }
+  }
+  return $loads
+}
+
 # The boundary models come from sessions of one corner each, on the netlist as
 # the first session repaired it. A fast model written from a two-corner session
 # keeps clock-to-output delays near the slow ones, which hides hold failures in
@@ -24,12 +87,34 @@ if { [info exists ::env(MODEL_CORNER)] } {
   link_design $design
   read_sdc $::env(SDC_FILE)
   source $::env(PLATFORM_DIR)/setRC.tcl
-  set sta_recovery_removal_checks_enabled 0
-  set reset_ports [get_ports -quiet rst_ni]
-  if { [llength $reset_ports] > 0 } {
-    set_false_path -from $reset_ports
+  constrain_reset $design
+  set model [file join $models ${design}_${corner}.lib]
+  write_timing_model -library_name ${design}_${corner} $model
+
+  # The model writer turns recovery and removal into setup and hold arcs of
+  # rst_ni. A unit whose reset has loads must keep both, or no parent could
+  # time its release.
+  set reset_arcs {}
+  set handle [open $model]
+  set pin ""
+  while { [gets $handle line] >= 0 } {
+    if { [regexp {^\s*(?:pin|bus)\s*\("?([^")]+)"?\)} $line -> pin] } {
+      continue
+    }
+    if { $pin eq "rst_ni" && [regexp {timing_type\s*:\s*(\w+)} $line -> type] } {
+      lappend reset_arcs $type
+    }
   }
-  write_timing_model -library_name ${design}_${corner} [file join $models ${design}_${corner}.lib]
+  close $handle
+  set reset_arcs [lsort -unique $reset_arcs]
+  if { $design ne "lgs_top" && [reset_loads] > 0 } {
+    foreach type {setup_rising hold_rising} {
+      if { $type ni $reset_arcs } {
+        puts "Error: the $corner model of $design has no $type arc on rst_ni"
+        exit 1
+      }
+    }
+  }
   if { $corner ne "WC" } {
     exit
   }
@@ -56,7 +141,8 @@ if { [info exists ::env(MODEL_CORNER)] } {
   set handle [open $partial]
   lassign [split [read -nonewline $handle] "\n"] head tail
   close $handle
-  set summary [format "%s through %d%s" $head [llength $through] $tail]
+  set arcs [expr {[llength $reset_arcs] > 0 ? [join $reset_arcs ,] : "none"}]
+  set summary [format "%s through %d reset_arcs %s%s" $head [llength $through] $arcs $tail]
   puts $summary
   set handle [open [file join $::env(REPORTS_DIR) timing_summary.txt] w]
   puts $handle $summary
@@ -132,12 +218,8 @@ set handle [open [file join $models $design.cells] w]
 puts $handle "$total $total_macros"
 close $handle
 
-# reset nets stay unbuffered until placement, so only data pins are timed here
-set sta_recovery_removal_checks_enabled 0
-set reset_ports [get_ports -quiet rst_ni]
-if { [llength $reset_ports] > 0 } {
-  set_false_path -from $reset_ports
-}
+set reset_loads [reset_loads]
+set stage_clears [constrain_reset $design]
 
 # Synthesis leaves high-fanout nets unbuffered, which alone puts some flops a
 # nanosecond behind. Buffer the ports as global placement does, so that a port
@@ -160,6 +242,38 @@ report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_cou
   -format end -digits 1 >> $report
 report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
   -format end -digits 1 >> $report
+
+# reset release, worst recovery at each corner and worst removal
+set reset_report [file join $::env(REPORTS_DIR) reset.rpt]
+set reset_slack {}
+if { $reset_loads > 0 } {
+  set reset_args [reset_path_args $design $children]
+  set handle [open $reset_report w]
+  puts $handle "rst_ni loads before buffering $reset_loads"
+  if { $stage_clears ne "" } {
+    puts $handle "clear pins on the raw rst_ni, not timed $stage_clears"
+  }
+  close $handle
+  foreach {delay scene} {max WC max BC min BC min WC} {
+    report_checks {*}$reset_args -path_delay $delay -scenes $scene -fields $fields -digits 1 \
+      >> $reset_report
+    set worst ""
+    foreach end [find_timing_paths {*}$reset_args -path_delay $delay -scenes $scene \
+        -sort_by_slack -group_path_count 1 -endpoint_path_count 1] {
+      set slack [get_property $end slack]
+      if { $worst eq "" || $slack < $worst } {
+        set worst $slack
+      }
+    }
+    if { $worst eq "" } {
+      puts "Error: no reset path of $design is timed ($delay at $scene)"
+      exit 1
+    }
+    lappend reset_slack $worst
+  }
+  report_checks {*}$reset_args -path_delay min_max -scenes {WC BC} -group_path_count 20 \
+    -endpoint_path_count 1 -format end -digits 1 >> $reset_report
+}
 
 # the netlist for the boundary models
 write_verilog $timed_netlist
@@ -185,6 +299,15 @@ set parts [lmap child [lsort [array names count]] { format "%s x%d" $child $coun
 set head [format "%s cells %d own %d macros %d" $design $total $own $total_macros]
 append head [format " setup_wc %.1f ps tns_wc %.1f ps hold_bc %.1f ps" \
   [expr {$setup_wc * 1e12}] [expr {$tns_wc * 1e12}] [expr {$hold_bc * 1e12}]]
+if { [llength $reset_slack] > 0 } {
+  lassign $reset_slack recovery_wc recovery_bc removal_bc removal_wc
+  append head [format " reset_recovery_wc %.1f ps reset_recovery_bc %.1f ps" \
+    $recovery_wc $recovery_bc]
+  append head [format " reset_removal_bc %.1f ps reset_removal_wc %.1f ps" \
+    $removal_bc $removal_wc]
+} else {
+  append head " reset unused"
+}
 append head [format " buffers %d" $buffers]
 set tail ""
 if { [llength $parts] > 0 } {
