@@ -10,3 +10,4 @@ rtl/common/lgs_crc32.sv
 rtl/common/lgs_csum_region.sv
 rtl/common/lgs_rr_arb.sv
 rtl/common/lgs_rst_sync.sv
+rtl/common/lgs_rst_stage.sv

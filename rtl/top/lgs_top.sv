@@ -51,14 +51,46 @@ module lgs_top
   output logic irq_o
 );
 
-  logic rst_n;
+  logic                           rst_sync_n;
+  logic [           NumPorts-1:0] port_rst_n;
+  logic                           parse_rst_n;
+  logic [         NUM_STAGES-1:0] stage_rst_n;
+  logic                           deparse_rst_n;
+  logic                           ctrl_rst_n;
+  logic [NumPorts+NUM_STAGES+2:0] unit_rst_n;
 
-  // reset
+  // reset synchronizer
   lgs_rst_sync u_rst_sync (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .rst_no(rst_sync_n)
   );
+
+  // Each unit takes its reset from a stage flop of its own, which is placed
+  // next to the unit. The synchronizer releases every stage in the same
+  // cycle, so all units leave reset together.
+  lgs_rst_stage u_parse_rst (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .release_ni(rst_sync_n),
+    .rst_no    (parse_rst_n)
+  );
+
+  lgs_rst_stage u_deparse_rst (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .release_ni(rst_sync_n),
+    .rst_no    (deparse_rst_n)
+  );
+
+  lgs_rst_stage u_ctrl_rst (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .release_ni(rst_sync_n),
+    .rst_no    (ctrl_rst_n)
+  );
+
+  assign unit_rst_n = {port_rst_n, parse_rst_n, stage_rst_n, deparse_rst_n, ctrl_rst_n};
 
   // control plane wiring
   logic                  ready;
@@ -112,9 +144,16 @@ module lgs_top
   // A port registers the sweep end on its own, so its tready rises together with the
   // control ready.
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    lgs_rst_stage u_port_in_rst (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_ni(rst_sync_n),
+      .rst_no    (port_rst_n[p])
+    );
+
     lgs_port_in u_port_in (
       .clk_i         (clk_i),
-      .rst_ni        (rst_n),
+      .rst_ni        (port_rst_n[p]),
       .enable_i      (&stage_init_done),
       .rx_tdata_i    (rx_tdata_i[p]),
       .rx_tkeep_i    (rx_tkeep_i[p]),
@@ -146,7 +185,7 @@ module lgs_top
     .NUM_STAGES(NUM_STAGES)
   ) u_parse (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (parse_rst_n),
     .enable_i       (ready),
     .desc_i         (desc),
     .desc_valid_i   (desc_valid),
@@ -174,13 +213,20 @@ module lgs_top
 
   // match-action stages
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
+    lgs_rst_stage u_stage_rst (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_ni(rst_sync_n),
+      .rst_no    (stage_rst_n[s])
+    );
+
     lgs_stage #(
       .EXACT_DEPTH (EXACT_DEPTH),
       .TCAM_ENTRIES(TCAM_ENTRIES),
       .SALU_DEPTH  (SALU_DEPTH)
     ) u_stage (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (stage_rst_n[s]),
       .stage_i        (StageW'(s)),
       .slot_i         (stage_slot[s]),
       .slot_o         (stage_slot[s+1]),
@@ -201,7 +247,7 @@ module lgs_top
     .NUM_STAGES(NUM_STAGES)
   ) u_deparse (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (deparse_rst_n),
     .slot_i         (stage_slot[NUM_STAGES]),
     .cfg_i          (cfg),
     .commit_i       (commit),
@@ -234,7 +280,7 @@ module lgs_top
     .SALU_DEPTH  (SALU_DEPTH)
   ) u_ctrl (
     .clk_i           (clk_i),
-    .rst_ni          (rst_n),
+    .rst_ni          (ctrl_rst_n),
     .s_axil_awaddr_i (s_axil_awaddr_i),
     .s_axil_awprot_i (s_axil_awprot_i),
     .s_axil_awvalid_i(s_axil_awvalid_i),
@@ -279,7 +325,9 @@ module lgs_top
     .ecc_sum_i       (ecc_sum)
   );
 
-  `LGS_ASSERT(NoRxAcceptInReset_A, !ready |-> rx_tready_o == '0, clk_i, !rst_n)
+  `LGS_ASSERT(NoRxAcceptInReset_A, !ready |-> rx_tready_o == '0, clk_i,
+              !(ctrl_rst_n && &port_rst_n))
+  `LGS_ASSERT(UnitResetsTogether_A, unit_rst_n == '0 || unit_rst_n == '1, clk_i, !rst_ni)
   `LGS_ASSERT_INIT(StagesInRange_A, NUM_STAGES >= 1 && NUM_STAGES <= MaxStages)
 
 endmodule

@@ -27,7 +27,11 @@ module lgs_common_tb (
   // arbiter
   input  logic [3:0]   arb_req_i,
   input  logic         arb_advance_i,
-  output logic [3:0]   arb_gnt_o
+  output logic [3:0]   arb_gnt_o,
+
+  // reset tree
+  output logic       rst_sync_o,
+  output logic [2:0] rst_unit_o
 );
 
   logic [177:0] code;
@@ -90,5 +94,20 @@ module lgs_common_tb (
     .gnt_o    (arb_gnt_o),
     .gnt_idx_o(arb_idx)
   );
+
+  lgs_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_sync_o)
+  );
+
+  for (genvar i = 0; i < 3; i++) begin : g_rst_stage
+    lgs_rst_stage u_rst_stage (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .release_ni(rst_sync_o),
+      .rst_no    (rst_unit_o[i])
+    );
+  end
 
 endmodule

@@ -3,7 +3,7 @@ import zlib
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 
 CODE_W = 178
 DATA_W = 169
@@ -111,3 +111,27 @@ async def arbiter_round_robin(dut):
         seen.append(int(dut.arb_gnt_o.value))
         await RisingEdge(dut.clk_i)
     assert seen == [4, 1, 4, 1] or seen == [1, 4, 1, 4]
+
+
+@cocotb.test()
+async def reset_tree_release(dut):
+    """Assertion clears every stage at once; release reaches every unit on the third edge."""
+    rng = random.Random(5)
+    await setup(dut)
+    for round_number in range(20):
+        await ClockCycles(dut.clk_i, rng.randint(3, 8))
+        await Timer(rng.choice([200, 500, 900]), unit="ps")
+        dut.rst_ni.value = 0
+        await Timer(50, unit="ps")
+        assert int(dut.rst_sync_o.value) == 0 and int(dut.rst_unit_o.value) == 0, \
+            f"round {round_number}: reset not asserted before the next edge"
+        await ClockCycles(dut.clk_i, rng.randint(1, 4))
+        await FallingEdge(dut.clk_i)
+        dut.rst_ni.value = 1
+        for edge in range(1, 6):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            sync, units = int(dut.rst_sync_o.value), int(dut.rst_unit_o.value)
+            assert sync == (edge >= 2), f"round {round_number}: synchronizer {sync} after edge {edge}"
+            assert units == (0b111 if edge >= 3 else 0), \
+                f"round {round_number}: unit resets {units:03b} after edge {edge}"
