@@ -1,8 +1,11 @@
 set clk_period 1667
 set in_max 333
-set in_min 50
 set out_max 333
-set out_min 0
+
+# One hold budget serves both ends of a leaf boundary. An output must not
+# change before min_delay after the clock, which is what the receiving leaf
+# assumes of its inputs, because no run checks hold between leaves.
+set min_delay 50
 
 create_clock -name core_clock -period $clk_period [get_ports clk_i]
 
@@ -21,9 +24,9 @@ if { [llength $flops] > 0 } {
 }
 
 set_input_delay -clock core_clock {*}$reference -max $in_max $data_inputs
-set_input_delay -clock core_clock {*}$reference -min -add_delay $in_min $data_inputs
+set_input_delay -clock core_clock {*}$reference -min -add_delay $min_delay $data_inputs
 set_output_delay -clock core_clock {*}$reference -max $out_max [all_outputs]
-set_output_delay -clock core_clock {*}$reference -min -add_delay $out_min [all_outputs]
+set_output_delay -clock core_clock {*}$reference -min -add_delay -$min_delay [all_outputs]
 
 # A boundary model keeps the input slew of its own run, so drive the inputs
 # as a parent's flop would.
