@@ -39,9 +39,9 @@ Architecture review
      - high
      - Every setting that a slot reads after admission has two banks selected
        by the slot's epoch bit. Shadow writes after a commit wait for the next
-       commit. The parser pauses dispatch instead of keeping a second bank.
+       commit. The parser keeps two banks of its configuration as well.
      - stage ``epoch_banks_interleaved``, salu ``commit_switches_banks``,
-       deparse ``epoch_banks``, parse ``test_commit_pause``, ctrl
+       deparse ``epoch_banks``, parse ``test_commit_banks``, ctrl
        ``test_commit_epochs``, top level ``tb_e2e.commit_in_flight``
    * - DR3
      - The ECMP byte mask also covers exact-key byte 16, so packets of an

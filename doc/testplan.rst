@@ -80,7 +80,7 @@ Cover statement                            Case
 The epoch switch with old-epoch packets still in the stages is the aim of
 ``tb_e2e.commit_with_packets_in_stages``, which runs at two stages in
 ``make test`` and at eight stages in ``make targets``. Its frames take one or
-two parse steps, so the parser drains soon after its pause starts, and the
+two parse steps, so old-epoch frames leave the parser soon after the switch, and the
 case fails unless the first new-epoch packet enters the stages before the
 last old-epoch packet has left them.
 

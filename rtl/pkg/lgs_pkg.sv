@@ -327,8 +327,8 @@ package lgs_pkg;
     logic [CfgDataW-1:0]  data;
   } lgs_cfg_wr_t;
 
-  // load copies the shadow into bank in the stages and the deparser; parse_load has the parser
-  // drain its frames and copy its own shadow; switch moves admission to the new epoch
+  // load copies the shadow into bank in the stages and the deparser, parse_load into bank in
+  // the parser, and switch moves admission to the new epoch
   typedef struct packed {
     logic parse_load;
     logic load;

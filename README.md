@@ -176,7 +176,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   the end of its parse, a release order leaf that reads the head entry of
   each port in sequence order, round-robin, one slot a cycle and never one
   port twice in a row, with the release decided a cycle ahead of the store
-  read, a commit pause only until no old-epoch frame is still being parsed,
+  read, two epoch banks of the parse configuration so that a commit never
+  pauses admission,
   pipeline time stamps and checksum records for an outer and an inner IP
   level.
 - Match-action stages, identical modules with the stage number on a port,
@@ -199,8 +200,8 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   counters) and an engine leaf (command FIFO, command engine, commit, slots),
   with the argument buffer with poisoning, every error status, shadow
   configuration with two epoch banks and a commit that loads the stages and
-  the deparser while the parser still admits frames of the old epoch, so
-  that admission pauses only for the parser's own frames in flight, control
+  the deparser while the parser still admits frames of the old epoch, and
+  then the parser's idle bank, with no pause of admission, control
   slots ordered
   between packets, the exact-table channel, the scrubber, drop and parse
   error counters, ECC counters that count every event of every stage in the
