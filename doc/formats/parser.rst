@@ -364,27 +364,28 @@ its engine, from which the slot is written into the reorder store of its port
 (see `Reorder store and output order`_). A finished frame therefore holds no
 context while it waits for the older frames of its port.
 
-``desc_i``, ``desc_valid_i``, ``enable_i`` and ``epoch_i`` are registered on
-their way in, and every output of the parser comes from a register. The
-dispatcher decides an admission in the cycle after it sees the inputs, and
-the admission takes effect in the cycle after the decision. A descriptor
-presented in cycle ``n`` can therefore be popped in cycle ``n + 2`` at the
-earliest, and the frames of one port are popped at least three cycles apart.
-The admission is made in the cycle of the pop.
+``desc_i`` and ``desc_valid_i`` come from the head register of the input
+port, and the dispatcher decides on them in the cycle they are presented.
+``enable_i`` and ``epoch_i`` are registered on their way in, and every output
+of the parser comes from a register. The admission takes effect in the cycle
+after the decision. A descriptor presented in cycle ``n`` can therefore be
+popped in cycle ``n + 1`` at the earliest, and the frames of one port are
+popped at least two cycles apart. The admission is made in the cycle of the
+pop.
 
 The dispatcher decides at most one admission per cycle. A port is eligible
 when all of the following hold:
 
 * ``enable_i`` was asserted in the cycle before, no commit has paused
   admission and ``commit_i.parse_load`` is not asserted,
-* its descriptor FIFO was not empty in the cycle before (``desc_valid_i``),
+* its descriptor FIFO is not empty (``desc_valid_i``),
 * it holds a lane credit,
 * its frames hold fewer contexts than its share, counting an admission in
   progress,
 * fewer than 64 of its frames are in flight (admitted and not yet released
   by the output arbiter),
 * an engine can take a frame (see below),
-* it had no frame popped in the two cycles before.
+* it had no frame popped in the cycle before.
 
 The eligible ports are served round-robin. Admission pops the descriptor
 (``desc_pop_o``), takes a credit, takes a context, stamps ``ts_ingress`` and
@@ -566,13 +567,13 @@ checks the frame in cycle ``E + 1`` and presents its descriptor on ``desc_i``
 in cycle ``E + 2``, from a register that a frame finding its descriptor FIFO
 empty enters directly. The lines below give the fixed part of each step and
 the bound of each wait. A lone eight-step frame of 64 bytes on an idle lane
-takes the fixed lines only, 185 cycles at eight stages.
+takes the fixed lines only, 184 cycles at eight stages.
 
 =========================================================  ======  =========
 Path, frames of at most eight steps, eight stages          Cycles  Kind
 =========================================================  ======  =========
 Accepted EOP to descriptor on ``desc_i``                   2       fixed
-Descriptor to pop (registered inputs and decision)         2       fixed
+Descriptor to pop (decision on ``desc_i``)                 1       fixed
 Admission, four ports presenting in one cycle              3       wait
 Window fetch and first key cycle, one word                 4       fixed
 Window word refused by the port buffer                     3       wait
@@ -586,11 +587,11 @@ Release decision, store read and output arbiter            3       fixed
 Region sums and output register to ``slot_o``              3       fixed
 Eight stages of 16 cycles                                  128     fixed
 ``slot_i`` of the deparser to first beat, idle lane        14      fixed
-Total of the bounds                                        204
+Total of the bounds                                        203
 =========================================================  ======  =========
 
 The parser's own lines, from the pop to ``slot_o``, are 39 cycles fixed and
-16 of waits. The bounds add up to 204 cycles, 4 more than the limit, so the
+16 of waits. The bounds add up to 203 cycles, 3 more than the limit, so the
 limit is kept only while the waits of one frame do not all reach their
 bounds. A frame of a port also waits for the older frames of its port (see
 `Reorder store and output order`_), which no line of the table covers.

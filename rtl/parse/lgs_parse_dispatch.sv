@@ -34,31 +34,25 @@ module lgs_parse_dispatch
 
   localparam int unsigned Credits = lgs_lane_credits(NUM_STAGES);
 
-  logic            [NumPorts-1:0][  CreditW-1:0] credit_q;
-  logic            [NumPorts-1:0][CtxCountW-1:0] in_use_q;
-  logic            [NumPorts-1:0][InFlightW-1:0] in_flight_q;
-  logic            [NumPorts-1:0][     SeqW-1:0] seq_q;
+  logic [NumPorts-1:0][  CreditW-1:0] credit_q;
+  logic [NumPorts-1:0][CtxCountW-1:0] in_use_q;
+  logic [NumPorts-1:0][InFlightW-1:0] in_flight_q;
+  logic [NumPorts-1:0][     SeqW-1:0] seq_q;
 
-  // inputs are registered, so a popped descriptor is still seen for two cycles after the
-  // admission and its port sits out those cycles
-  lgs_frame_desc_t [NumPorts-1:0]                desc_q;
-  logic            [NumPorts-1:0]                desc_valid_q;
-  logic                                          enable_q;
-  logic                                          epoch_q;
-  logic            [NumPorts-1:0]                recent1_q;
-  logic            [NumPorts-1:0]                recent2_q;
+  // The descriptors come straight from the head register of each input port and are
+  // decided on as they arrive. A popped descriptor is still seen in the cycle after the
+  // admission, while the port loads its next head, so the port sits out that cycle.
+  logic                               enable_q;
+  logic                               epoch_q;
+  logic [NumPorts-1:0]                recent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      desc_q       <= '0;
-      desc_valid_q <= '0;
-      enable_q     <= 1'b0;
-      epoch_q      <= 1'b0;
+      enable_q <= 1'b0;
+      epoch_q  <= 1'b0;
     end else begin
-      desc_q       <= desc_i;
-      desc_valid_q <= desc_valid_i;
-      enable_q     <= enable_i;
-      epoch_q      <= epoch_i;
+      enable_q <= enable_i;
+      epoch_q  <= epoch_i;
     end
   end
 
@@ -171,8 +165,9 @@ module lgs_parse_dispatch
   logic [NumPorts-1:0] taken;
   logic [NumPorts-1:0] released;
 
-  // contexts held by each port, counted one cycle late. the two cycles that a port sits out
-  // after an admission cover the lag and the admission not yet counted
+  // contexts held by each port, counted one cycle late. the admission itself is counted from
+  // the cycle after it, which the port sits out, so the count is whole when the port is next
+  // eligible
   logic [NumPorts-1:0][CtxCountW-1:0] held;
 
   always_comb begin
@@ -219,10 +214,9 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_q && desc_valid_q[p] && (credit_q[p] != '0) &&
+      eligible[p] = enable_q && desc_valid_i[p] && (credit_q[p] != '0) &&
                     (in_flight_q[p] < InFlightW'(ReorderDepth)) &&
-                    (in_use_q[p] < CtxCountW'(share_i[epoch_q][p])) &&
-                    !recent1_q[p] && !recent2_q[p];
+                    (in_use_q[p] < CtxCountW'(share_i[epoch_q][p])) && !recent_q[p];
     end
   end
 
@@ -256,8 +250,7 @@ module lgs_parse_dispatch
       end
       in_flight_q    <= '0;
       seq_q          <= '0;
-      recent1_q      <= '0;
-      recent2_q      <= '0;
+      recent_q       <= '0;
       pop_q          <= '0;
       admit_valid_q  <= 1'b0;
       admit_engine_q <= '0;
@@ -270,8 +263,7 @@ module lgs_parse_dispatch
         in_flight_q[p] <= in_flight_q[p] + InFlightW'(taken[p]) - InFlightW'(released[p]);
         if (taken[p]) seq_q[p] <= seq_q[p] + 1'b1;
       end
-      recent1_q          <= taken;
-      recent2_q          <= recent1_q;
+      recent_q           <= taken;
       pop_q              <= taken;
       admit_valid_q      <= admit;
       admit_engine_q     <= engine_pick;
@@ -281,8 +273,8 @@ module lgs_parse_dispatch
       admit_q.seq        <= seq_q[grant_idx];
       admit_q.epoch      <= epoch_q;
       admit_q.ts_ingress <= time_i + 1'b1;
-      admit_q.len        <= desc_q[grant_idx].len;
-      admit_q.ptr        <= desc_q[grant_idx].ptr;
+      admit_q.len        <= desc_i[grant_idx].len;
+      admit_q.ptr        <= desc_i[grant_idx].ptr;
     end
   end
 
@@ -304,7 +296,7 @@ module lgs_parse_dispatch
     `LGS_ASSERT_NEVER(InFlightUnderflow_A,
                       release_valid_i && (release_port_i == PortW'(p)) && (in_flight_q[p] == '0),
                       clk_i, !rst_ni)
-    `LGS_ASSERT(HeldCounted_A, in_use_q[p] + CtxCountW'(recent1_q[p]) >= held[p], clk_i, !rst_ni)
+    `LGS_ASSERT(HeldCounted_A, in_use_q[p] + CtxCountW'(recent_q[p]) >= held[p], clk_i, !rst_ni)
   end
   `LGS_ASSERT_NEVER(CreditUnderflow_A, admit && (credit_q[grant_idx] == '0), clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(PopEmpty_A, (desc_pop_o & ~desc_valid_i) != '0, clk_i, !rst_ni)
