@@ -365,9 +365,9 @@ its engine, from which the slot is written into the reorder store of its port
 context while it waits for the older frames of its port.
 
 ``desc_i`` and ``desc_valid_i`` come from the head register of the input
-port, and the dispatcher decides on them in the cycle they are presented.
-``enable_i`` and ``epoch_i`` are registered on their way in, and every output
-of the parser comes from a register. The admission takes effect in the cycle
+port, and the dispatcher decides on them and on ``enable_i`` in the cycle they
+are presented. ``epoch_i`` is registered on its way in, and every output of
+the parser comes from a register. The admission takes effect in the cycle
 after the decision. A descriptor presented in cycle ``n`` can therefore be
 popped in cycle ``n + 1`` at the earliest, and the frames of one port are
 popped at least two cycles apart. The admission is made in the cycle of the
@@ -376,8 +376,8 @@ pop.
 The dispatcher decides at most one admission per cycle. A port is eligible
 when all of the following hold:
 
-* ``enable_i`` was asserted in the cycle before, no commit has paused
-  admission and ``commit_i.parse_load`` is not asserted,
+* ``enable_i`` is asserted, no commit has paused admission and
+  ``commit_i.parse_load`` is not asserted,
 * its descriptor FIFO is not empty (``desc_valid_i``),
 * it holds a lane credit,
 * its frames hold fewer contexts than its share, counting an admission in

@@ -40,19 +40,18 @@ module lgs_parse_dispatch
   logic [NumPorts-1:0][     SeqW-1:0] seq_q;
 
   // The descriptors come straight from the head register of each input port and are
-  // decided on as they arrive. A popped descriptor is still seen in the cycle after the
-  // admission, while the port loads its next head, so the port sits out that cycle.
-  logic                               enable_q;
+  // decided on as they arrive, together with enable_i. A popped descriptor is still seen in
+  // the cycle after the admission, while the port loads its next head, so the port sits out
+  // that cycle. The epoch stays registered, so an admission carries the epoch of two cycles
+  // before it.
   logic                               epoch_q;
   logic [NumPorts-1:0]                recent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q <= 1'b0;
-      epoch_q  <= 1'b0;
+      epoch_q <= 1'b0;
     end else begin
-      enable_q <= enable_i;
-      epoch_q  <= epoch_i;
+      epoch_q <= epoch_i;
     end
   end
 
@@ -214,7 +213,7 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_q && desc_valid_i[p] && (credit_q[p] != '0) &&
+      eligible[p] = enable_i && desc_valid_i[p] && (credit_q[p] != '0) &&
                     (in_flight_q[p] < InFlightW'(ReorderDepth)) &&
                     (in_use_q[p] < CtxCountW'(share_i[epoch_q][p])) && !recent_q[p];
     end
