@@ -200,16 +200,18 @@ waiting and its reader is free. Within the refusal bound of the port buffer
 (see `Port buffer reads`_) the reads that follow keep pace with the stream, so a
 frame has no idle cycle inside it unless ``tx_tready_i`` is low. A lane that is
 not sending starts a header row in the cycle it is written, without the row
-memory, and the payload reads of that frame have then delivered their start even
-after the longest refusals. The latency of an idle lane is therefore fixed,
-whatever the buffer banks of the frame and the traffic of the window fetch. A
-row that arrives while its lane is still sending, or behind other rows, waits
-in the row memory and starts when the frame before it ends.
+memory, and sends its first beat in that cycle. The row is written 8 cycles
+after the lane entry, when the payload reads of that frame have delivered
+their start even after the longest refusals. The latency of an idle lane is
+therefore fixed, whatever the buffer banks of the frame and the traffic of the
+window fetch. A row that arrives while its lane is still sending, or behind
+other rows, waits in the row memory and starts when the frame before it ends.
 
 =================================================  ========
 Path                                               Cycles
 =================================================  ========
+``slot_i`` to lane entry                           4
 ``slot_i`` to header row write                     12
-header row write to first egress beat, idle lane   2
-``slot_i`` to first egress beat, idle lane         14
+header row write to first egress beat, idle lane   1
+``slot_i`` to first egress beat, idle lane         13
 =================================================  ========

@@ -567,7 +567,7 @@ checks the frame in cycle ``E + 1`` and presents its descriptor on ``desc_i``
 in cycle ``E + 2``, from a register that a frame finding its descriptor FIFO
 empty enters directly. The lines below give the fixed part of each step and
 the bound of each wait. A lone eight-step frame of 64 bytes on an idle lane
-takes the fixed lines only, 184 cycles at eight stages.
+takes the fixed lines only, 183 cycles at eight stages.
 
 =========================================================  ======  =========
 Path, frames of at most eight steps, eight stages          Cycles  Kind
@@ -586,12 +586,18 @@ Release wait, four ports and one control slot              4       wait
 Release decision, store read and output arbiter            3       fixed
 Region sums and output register to ``slot_o``              3       fixed
 Eight stages of 16 cycles                                  128     fixed
-``slot_i`` of the deparser to first beat, idle lane        14      fixed
-Total of the bounds                                        203
+``slot_i`` of the deparser to first beat, idle lane        13      fixed
+Total of the bounds                                        202
 =========================================================  ======  =========
 
 The parser's own lines, from the pop to ``slot_o``, are 39 cycles fixed and
-16 of waits. The bounds add up to 203 cycles, 3 more than the limit, so the
+16 of waits. The bounds add up to 202 cycles, 2 more than the limit, so the
 limit is kept only while the waits of one frame do not all reach their
 bounds. A frame of a port also waits for the older frames of its port (see
 `Reorder store and output order`_), which no line of the table covers.
+
+The deparser line is set by the payload reads of the idle lane, not by the
+checksums or the header row. The reads start when the lane entry arrives, 4
+cycles after ``slot_i``, and after the longest refusals of the port buffer
+their first three halves are at hand 8 cycles later, in which cycle the first
+beat is sent.

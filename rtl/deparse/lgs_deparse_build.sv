@@ -28,7 +28,6 @@ module lgs_deparse_build
 
   localparam int unsigned Groups = ImageBytes / GroupBytes;
   localparam int unsigned OffW = 9;
-  localparam int unsigned DistW = 11;
   localparam int unsigned HalfW = 11;
 
   // slot decode
@@ -179,7 +178,7 @@ module lgs_deparse_build
     hdr_len3_q    <= hdr_len_d;
   end
 
-  // frame side information, stages 2 to 4
+  // frame side information, stages 2 and 3
   localparam int unsigned InfoStage = EntryStage - 1;
 
   logic         [InfoStage:2]               v_q;
@@ -187,24 +186,24 @@ module lgs_deparse_build
   logic         [InfoStage:2]               discard_q;
   lgs_tx_drop_e [InfoStage:2]               reason_q;
   lgs_tx_user_t [InfoStage:2]               user_q;
-  logic         [        3:2][    OffW-1:0] payload_off_q;
-  logic         [InfoStage:2][BufAddrW-1:0] buf_ptr_q;
+  logic         [InfoStage:2][    OffW-1:0] payload_off_q;
+  logic         [        2:2][BufAddrW-1:0] buf_ptr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v_q <= '0;
     end else begin
-      v_q <= {v_q[InfoStage-1:2], v1_q};
+      v_q <= ($bits(v_q))'({v_q, v1_q});
     end
   end
 
   always_ff @(posedge clk_i) begin
-    lane_q        <= {lane_q[InfoStage-1:2], lane1_q};
-    discard_q     <= {discard_q[InfoStage-1:2], discard1_q};
-    reason_q      <= {reason_q[InfoStage-1:2], reason1_q};
-    user_q        <= {user_q[InfoStage-1:2], user1_q};
-    payload_off_q <= {payload_off_q[2], payload_off1_q};
-    buf_ptr_q     <= {buf_ptr_q[InfoStage-1:2], buf_ptr1_q};
+    lane_q        <= ($bits(lane_q))'({lane_q, lane1_q});
+    discard_q     <= ($bits(discard_q))'({discard_q, discard1_q});
+    reason_q      <= ($bits(reason_q))'({reason_q, reason1_q});
+    user_q        <= ($bits(user_q))'({user_q, user1_q});
+    payload_off_q <= ($bits(payload_off_q))'({payload_off_q, payload_off1_q});
+    buf_ptr_q[2]  <= buf_ptr1_q;
   end
 
   // payload length and buffer words, stage 2
@@ -221,79 +220,91 @@ module lgs_deparse_build
     ));
   end
 
-  logic [FrameLenW-1:0]             pay_len3_q;
-  logic [  InfoStage:3][ HalfW-1:0] last_half_q;
-  logic [  InfoStage:3][BufAddrW:0] free_blocks_q;
+  // Candidates of the payload reads, stage 3. The first half needed is half
+  // payload_off / 32 of the frame, or the one before it when the low five bits
+  // of the header length exceed those of payload_off, which only the header
+  // length of stage 3 tells.
+  logic [     HalfW-1:0] pay_half;
+  logic [     HalfW-1:0] pay_half_less;
+  logic [     HalfW-1:0] word_less;
+  logic [     HalfW-1:0] span;
+
+  logic [    ShiftW-1:0] pay_low3_q;
+  logic [ FrameLenW-1:0] pay_len_less3_q;
+  logic                  has_payload3_q;
+  logic [    BufAddrW:0] free_blocks3_q;
+  logic [  BufAddrW-1:0] word_first3_q;
+  logic [  BufAddrW-1:0] word_first_less3_q;
+  logic [WordCountW-1:0] word_count3_q;
+  logic [WordCountW-1:0] word_count_less3_q;
+  logic [     HalfW-1:0] halves3_q;
+  logic [     HalfW-1:0] span3_q;
+  logic                  last_skip3_q;
+
+  assign pay_half      = HalfW'(payload_off_q[2] >> ShiftW);
+  assign pay_half_less = pay_half - 1'b1;
+  assign word_less     = {pay_half_less[HalfW-1], pay_half_less[HalfW-1:1]};
+  assign span          = last_half2_q - pay_half;
 
   always_ff @(posedge clk_i) begin
-    pay_len3_q    <= pay_len2_q;
-    last_half_q   <= {last_half_q[InfoStage-1:3], last_half2_q};
-    free_blocks_q <= {free_blocks_q[InfoStage-1:3], free_blocks2_q};
+    pay_low3_q <= pay_len2_q[ShiftW-1:0];
+    pay_len_less3_q <= pay_len2_q - 1'b1;
+    has_payload3_q <= (pay_len2_q != '0);
+    free_blocks3_q <= free_blocks2_q;
+    word_first3_q <= buf_ptr_q[2] + BufAddrW'(pay_half >> 1);
+    word_first_less3_q <= buf_ptr_q[2] + BufAddrW'(word_less);
+    word_count3_q <= WordCountW'((last_half2_q >> 1) - (pay_half >> 1) + 1'b1);
+    word_count_less3_q <= WordCountW'((last_half2_q >> 1) - word_less + 1'b1);
+    halves3_q <= span + 1'b1;
+    span3_q <= span - 1'b1;
+    last_skip3_q <= !last_half2_q[0];
   end
 
-  // total length and alignment, stage 4
-  logic signed [    DistW-1:0] distance;
-  logic signed [    HalfW-1:0] align;
-  logic        [    HalfW-1:0] first_half;
-  logic        [FrameLenW-1:0] total4_q;
-  logic        [    HalfW-1:0] beats4_q;
-  logic        [   ShiftW-1:0] shift4_q;
-  logic signed [    HalfW-1:0] half_start4_q;
-  logic        [    HalfW-1:0] first_half4_q;
-  logic                        has_payload4_q;
-  logic        [  HdrLenW-1:0] hdr_len4_q;
-
-  assign distance   = DistW'(payload_off_q[3]) - DistW'(hdr_len3_q);
-  assign align      = HalfW'(distance >>> ShiftW);
-  assign first_half = HalfW'(hdr_len3_q >> ShiftW);
-
-  always_ff @(posedge clk_i) begin
-    total4_q <= FrameLenW'(hdr_len3_q) + pay_len3_q;
-    beats4_q <= HalfW'((FrameLenW'(hdr_len3_q) + pay_len3_q + FrameLenW'(BeatBytes - 1)) >> ShiftW);
-    shift4_q <= distance[ShiftW-1:0];
-    half_start4_q <= $signed(first_half) + align;
-    first_half4_q <= first_half;
-    has_payload4_q <= (pay_len3_q != '0);
-    hdr_len4_q <= hdr_len3_q;
-  end
-
-  // lane entry, stage 5
+  // lane entry, stage 4
   // A header that grows past the payload offset can put the first half before
   // the frame. That word is read like any other and none of its bytes is sent.
   // The last half needed is always the one holding the last frame byte.
-  logic signed     [HalfW-1:0] half_last;
-  logic signed     [HalfW-1:0] word_start;
-  logic                        empty;
-  lgs_lane_entry_t             entry_d;
-  lgs_lane_entry_t             entry_q;
-  logic                        entry_valid_q;
-  logic            [PortW-1:0] entry_lane_q;
+  logic            [   ShiftW-1:0] hdr_low;
+  logic            [   ShiftW-1:0] off_low;
+  logic                            half_less;
+  logic            [FrameLenW-1:0] last_byte;
+  logic            [FrameLenW-1:0] pay_span;
+  logic            [   ShiftW-1:0] total_low;
+  logic                            empty;
+  logic            [    HalfW-1:0] extra_span;
+  lgs_lane_entry_t                 entry_d;
+  lgs_lane_entry_t                 entry_q;
+  logic                            entry_valid_q;
+  logic            [    PortW-1:0] entry_lane_q;
 
   always_comb begin
-    half_last = $signed(last_half_q[4]);
-    word_start = half_start4_q >>> 1;
-    empty = (total4_q == '0);
+    hdr_low = hdr_len3_q[ShiftW-1:0];
+    off_low = payload_off_q[3][ShiftW-1:0];
+    half_less = hdr_low > off_low;
+    last_byte = FrameLenW'(hdr_len3_q) + pay_len_less3_q;
+    pay_span = FrameLenW'(hdr_low) + pay_len_less3_q;
+    total_low = hdr_low + pay_low3_q;
+    empty = (hdr_len3_q == '0) && !has_payload3_q;
+    extra_span = half_less ? span3_q + 1'b1 : span3_q;
 
     entry_d = '0;
-    entry_d.info.discard = discard_q[4] || empty;
-    entry_d.info.reason = discard_q[4] ? reason_q[4] : TxDropAction;
-    entry_d.info.user = user_q[4];
-    entry_d.info.last_beat = BeatCountW'(beats4_q - 1'b1);
-    entry_d.info.first_payload_beat = BeatCountW'(first_half4_q);
-    entry_d.info.last_bytes         = (total4_q[ShiftW-1:0] == '0) ?
-                                      (ShiftW + 1)'(BeatBytes) : {1'b0, total4_q[ShiftW-1:0]};
-    entry_d.info.hdr_len = hdr_len4_q;
-    entry_d.info.shift = shift4_q;
-    entry_d.info.free_blocks = free_blocks_q[4];
-    if (has_payload4_q && !entry_d.info.discard) begin
+    entry_d.info.discard = discard_q[3] || empty;
+    entry_d.info.reason = discard_q[3] ? reason_q[3] : TxDropAction;
+    entry_d.info.user = user_q[3];
+    entry_d.info.last_beat = BeatCountW'(last_byte >> ShiftW);
+    entry_d.info.first_payload_beat = BeatCountW'(hdr_len3_q >> ShiftW);
+    entry_d.info.last_bytes = (total_low == '0) ? (ShiftW + 1)'(BeatBytes) : {1'b0, total_low};
+    entry_d.info.hdr_len = hdr_len3_q;
+    entry_d.info.shift = off_low - hdr_low;
+    entry_d.info.free_blocks = free_blocks3_q;
+    if (has_payload3_q && !entry_d.info.discard) begin
       entry_d.info.has_payload = 1'b1;
-      entry_d.info.extra_half = (half_last ==
-                                 half_start4_q + $signed(beats4_q) - $signed(first_half4_q));
-      entry_d.info.halves = HalvesW'(half_last - half_start4_q + 1'b1);
-      entry_d.word_first = buf_ptr_q[4] + BufAddrW'(word_start);
-      entry_d.word_count = WordCountW'((half_last >>> 1) - word_start + 1'b1);
-      entry_d.first_skip = half_start4_q[0];
-      entry_d.last_skip = !half_last[0];
+      entry_d.info.extra_half = (extra_span == HalfW'(pay_span >> ShiftW));
+      entry_d.info.halves = HalvesW'(halves3_q + HalfW'(half_less));
+      entry_d.word_first = half_less ? word_first_less3_q : word_first3_q;
+      entry_d.word_count = half_less ? word_count_less3_q : word_count3_q;
+      entry_d.first_skip = payload_off_q[3][ShiftW] ^ half_less;
+      entry_d.last_skip = last_skip3_q;
     end
   end
 

@@ -248,17 +248,34 @@ module lgs_deparse_lane
   logic                              last_q;
   logic                              payload_q;
 
-  // The row of an idle lane is started in the cycle it arrives, seven cycles
-  // after its entry. The payload reads have then delivered their start even
-  // after the longest refusals, so the figure does not vary with the buffer
-  // banks. A lane still sending takes the row through the ram, which keeps the
-  // ready input off the ram enables.
+  // the frame being sent, taken from the info head and the incoming row in
+  // the cycle of a direct start
+  logic                              cur_active;
+  lgs_stream_info_t                  cur_info;
+  logic             [BeatCountW-1:0] cur_beat;
+  logic             [   HdrLenW-1:0] cur_hdr_left;
+  logic                              cur_last;
+  logic                              cur_payload;
+
+  // The row of an idle lane is started and its first beat sent in the cycle
+  // the row arrives, eight cycles after its entry. The payload reads have then
+  // delivered their start even after the longest refusals, so the figure does
+  // not vary with the buffer banks. A lane still sending takes the row through
+  // the ram, which keeps the ready input off the ram enables.
   assign direct_start = row_valid_i && !staged_q && (row_count_q == '0) && !info_empty && !active_q;
   assign row_write = row_valid_i && !direct_start;
   assign row_read = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
   assign transfer = (staged_q && (!active_q || active_done)) || direct_start;
   assign info_pop = transfer;
   assign start_row = staged_q ? row_rdata : row_i;
+
+  assign cur_active = active_q || direct_start;
+  assign cur_info = direct_start ? info_head : act_q;
+  assign cur_beat = direct_start ? '0 : beat_q;
+  assign cur_hdr_left = direct_start ? info_head.hdr_len : hdr_left_q;
+  assign cur_last = direct_start ? (info_head.last_beat == '0) : last_q;
+  assign cur_payload = direct_start ? info_head.has_payload && (info_head.first_payload_beat == '0)
+                                    : payload_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -282,13 +299,20 @@ module lgs_deparse_lane
       end else if (transfer) begin
         staged_q <= 1'b0;
       end
-      if (transfer) begin
+      if (transfer && !direct_start) begin
         active_q <= 1'b1;
         beat_q   <= '0;
       end else if (active_done) begin
         active_q <= 1'b0;
-      end else if (send) begin
-        beat_q <= beat_q + 1'b1;
+      end else begin
+        if (direct_start) begin
+          active_q <= 1'b1;
+        end
+        if (send) begin
+          beat_q <= cur_beat + 1'b1;
+        end else if (direct_start) begin
+          beat_q <= '0;
+        end
       end
       frames_q <= frames_q + CountW'(entry_valid_i) - CountW'(active_done);
     end
@@ -296,15 +320,21 @@ module lgs_deparse_lane
 
   always_ff @(posedge clk_i) begin
     if (transfer) begin
-      act_q      <= info_head;
-      hdr_q      <= start_row;
+      act_q <= info_head;
+      hdr_q <= start_row;
+    end
+    if (transfer && !direct_start) begin
       hdr_left_q <= info_head.hdr_len;
       last_q     <= (info_head.last_beat == '0);
       payload_q  <= info_head.has_payload && (info_head.first_payload_beat == '0);
     end else if (send) begin
-      hdr_left_q <= (hdr_left_q > HdrLenW'(BeatBytes)) ? hdr_left_q - HdrLenW'(BeatBytes) : '0;
-      last_q     <= (beat_q + 1'b1 == act_q.last_beat);
-      payload_q  <= act_q.has_payload && (beat_q + 1'b1 >= act_q.first_payload_beat);
+      hdr_left_q <= (cur_hdr_left > HdrLenW'(BeatBytes)) ? cur_hdr_left - HdrLenW'(BeatBytes) : '0;
+      last_q     <= (cur_beat + 1'b1 == cur_info.last_beat);
+      payload_q  <= cur_info.has_payload && (cur_beat + 1'b1 >= cur_info.first_payload_beat);
+    end else if (direct_start) begin
+      hdr_left_q <= cur_hdr_left;
+      last_q     <= cur_last;
+      payload_q  <= cur_payload;
     end
   end
 
@@ -324,24 +354,24 @@ module lgs_deparse_lane
 
   logic                         unused_hdr_len;
 
-  assign unused_hdr_len = ^act_q.hdr_len;
-  assign last_beat = last_q;
-  assign payload_beat = payload_q;
+  assign unused_hdr_len = ^cur_info.hdr_len;
+  assign last_beat = cur_last;
+  assign payload_beat = cur_payload;
   assign out_ready = !out_valid_q || tx_tready_i;
   assign send = lane_send(
-      active_q,
-      act_q.discard,
+      cur_active,
+      cur_info.discard,
       out_valid_q,
       tx_tready_i,
-      beat_q,
+      cur_beat,
       half_count_q,
-      act_q.halves,
+      cur_info.halves,
       payload_beat,
       last_beat,
-      act_q.extra_half
+      cur_info.extra_half
   );
-  assign active_done = active_q && (act_q.discard || (send && last_beat));
-  assign pop_count = !(send && payload_beat) ? 2'd0 : (last_beat && act_q.extra_half) ? 2'd2 : 2'd1;
+  assign active_done = cur_active && (cur_info.discard || (send && last_beat));
+  assign pop_count = !(send && payload_beat) ? 2'd0 : (last_beat && cur_info.extra_half) ? 2'd2 : 2'd1;
 
   always_comb begin
     hdr_half = '0;
@@ -350,11 +380,14 @@ module lgs_deparse_lane
         hdr_half = hdr_q[HalfW*j+:HalfW];
       end
     end
-    for (int unsigned i = 0; i < BeatBytes; i++) begin
-      beat_keep[i] = !last_beat || ((ShiftW + 1)'(i) < act_q.last_bytes);
+    if (direct_start) begin
+      hdr_half = row_i[HalfW-1:0];
     end
-    beat_user     = act_q.user;
-    beat_user.sof = (beat_q == '0);
+    for (int unsigned i = 0; i < BeatBytes; i++) begin
+      beat_keep[i] = !last_beat || ((ShiftW + 1)'(i) < cur_info.last_bytes);
+    end
+    beat_user     = cur_info.user;
+    beat_user.sof = (cur_beat == '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -372,16 +405,16 @@ module lgs_deparse_lane
       .half_i      (half_q),
       .half_ptr_i  (half_rd_ptr_q),
       .half_count_i(half_count_q),
-      .active_i    (active_q),
-      .discard_i   (act_q.discard),
-      .halves_i    (act_q.halves),
-      .extra_half_i(act_q.extra_half),
-      .shift_i     (act_q.shift),
-      .beat_i      (beat_q),
-      .payload_i   (payload_q),
-      .last_i      (last_q),
+      .active_i    (cur_active),
+      .discard_i   (cur_info.discard),
+      .halves_i    (cur_info.halves),
+      .extra_half_i(cur_info.extra_half),
+      .shift_i     (cur_info.shift),
+      .beat_i      (cur_beat),
+      .payload_i   (cur_payload),
+      .last_i      (cur_last),
       .hdr_half_i  (hdr_half),
-      .hdr_left_i  (hdr_left_q),
+      .hdr_left_i  (cur_hdr_left),
       .out_valid_i (out_valid_q),
       .tready_i    (tx_tready_i),
       .data_o      (out_data_q)
@@ -412,14 +445,14 @@ module lgs_deparse_lane
       drop_evt_q <= '0;
     end else begin
       free_q            <= active_done;
-      drop_evt_q.valid  <= active_done && act_q.discard;
+      drop_evt_q.valid  <= active_done && cur_info.discard;
       drop_evt_q.port   <= PortW'(LANE);
-      drop_evt_q.reason <= act_q.reason;
+      drop_evt_q.reason <= cur_info.reason;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    free_blocks_q <= act_q.free_blocks;
+    free_blocks_q <= cur_info.free_blocks;
   end
 
   assign free_valid_o    = free_q;

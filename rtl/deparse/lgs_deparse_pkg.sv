@@ -24,7 +24,7 @@ package lgs_deparse_pkg;
 
   // slot stages of the lane entry and the header row, which follows two
   // compaction steps on the finished image
-  localparam int unsigned EntryStage = 5;
+  localparam int unsigned EntryStage = 4;
   localparam int unsigned RowStage = CsumDoneStage + 2;
   localparam int unsigned ShiftStage = CsumDoneStage - 3;
   // the addresses (up to 32 bytes) and an ipv4 header (up to 60 bytes) span at

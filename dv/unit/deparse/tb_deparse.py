@@ -1134,9 +1134,9 @@ async def latency(dut):
         await ClockCycles(dut.clk_i, 10)
     dut._log.info("slot to row write %s, row write to first beat %s, slot to first beat %s",
                   sorted(set(to_row)), sorted(set(row_to_beat)), sorted(set(bench.latencies)))
-    # an idle lane starts the row in the cycle it is written and sends its first beat next
+    # an idle lane starts the row and sends its first beat in the cycle the row is written
     assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
-    assert max(row_to_beat) <= 2, f"row write to first beat {max(row_to_beat)} cycles"
+    assert max(row_to_beat) <= 1, f"row write to first beat {max(row_to_beat)} cycles"
 
 
 @cocotb.test()
