@@ -43,15 +43,19 @@ module lgs_parse_dispatch
   // decided on as they arrive, together with enable_i. A popped descriptor is still seen in
   // the cycle after the admission, while the port loads its next head, so the port sits out
   // that cycle. The epoch stays registered, so an admission carries the epoch of two cycles
-  // before it.
+  // before it. Nothing is admitted in the first cycle after reset, before the context counts
+  // below have been taken once.
   logic                               epoch_q;
+  logic                               counted_q;
   logic [NumPorts-1:0]                recent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      epoch_q <= 1'b0;
+      epoch_q   <= 1'b0;
+      counted_q <= 1'b0;
     end else begin
-      epoch_q <= epoch_i;
+      epoch_q   <= epoch_i;
+      counted_q <= 1'b1;
     end
   end
 
@@ -213,7 +217,7 @@ module lgs_parse_dispatch
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      eligible[p] = enable_i && desc_valid_i[p] && (credit_q[p] != '0) &&
+      eligible[p] = counted_q && enable_i && desc_valid_i[p] && (credit_q[p] != '0) &&
                     (in_flight_q[p] < InFlightW'(ReorderDepth)) &&
                     (in_use_q[p] < CtxCountW'(share_i[epoch_q][p])) && !recent_q[p];
     end
