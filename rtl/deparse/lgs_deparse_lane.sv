@@ -269,13 +269,15 @@ module lgs_deparse_lane
   assign info_pop = transfer;
   assign start_row = staged_q ? row_rdata : row_i;
 
+  // An idle lane reads the frame from the info head whether or not it starts,
+  // which keeps the row input off the select of the beat datapath.
   assign cur_active = active_q || direct_start;
-  assign cur_info = direct_start ? info_head : act_q;
-  assign cur_beat = direct_start ? '0 : beat_q;
-  assign cur_hdr_left = direct_start ? info_head.hdr_len : hdr_left_q;
-  assign cur_last = direct_start ? (info_head.last_beat == '0) : last_q;
-  assign cur_payload = direct_start ? info_head.has_payload && (info_head.first_payload_beat == '0)
-                                    : payload_q;
+  assign cur_info = active_q ? act_q : info_head;
+  assign cur_beat = active_q ? beat_q : '0;
+  assign cur_hdr_left = active_q ? hdr_left_q : info_head.hdr_len;
+  assign cur_last = active_q ? last_q : (info_head.last_beat == '0);
+  assign cur_payload = active_q ? payload_q
+                                : info_head.has_payload && (info_head.first_payload_beat == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -380,7 +382,7 @@ module lgs_deparse_lane
         hdr_half = hdr_q[HalfW*j+:HalfW];
       end
     end
-    if (direct_start) begin
+    if (!active_q) begin
       hdr_half = row_i[HalfW-1:0];
     end
     for (int unsigned i = 0; i < BeatBytes; i++) begin
