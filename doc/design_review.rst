@@ -102,10 +102,11 @@ Architecture review
      - The stage budget is 14 cycles and the 200-cycle target is stated for
        eight stages. The built stage takes 16 cycles because of the meter
        colour latency, which the README lists as a known issue.
-     - top level ``tb_targets.latency`` at one, eight and twelve stages: 173
-       cycles at most at eight stages, equal for hits and misses, and 239 at
-       twelve, measured before the descriptor bypass and the direct lane start
-       took 5 cycles off
+     - top level ``tb_targets.latency`` at one, eight and twelve stages: 171
+       cycles at most at eight stages (168 to 171), equal for hits and misses,
+       and 239 at twelve, measured before the descriptor bypass, the direct
+       lane start, the dispatcher's decision on the port's head register and
+       the first beat in the lane's start cycle took 7 cycles off
    * - DR11
      - With 10% budget-exhausting frames the mean is 10.4 steps against eight
        steps per cycle, so only 0.77 frames per cycle are admitted.
@@ -428,6 +429,9 @@ parsed was reviewed with the requirements and the changed plan only.
        carries the store write (2 cycles), its wait behind a release (1), the
        release wait (4) and the hand-off to ``slot_o`` (6). The input port's
        descriptor bypass and the direct start of an idle lane later took
-       5 cycles off the fixed path, and the bounds now total 204 cycles.
+       5 cycles off the fixed path, and the dispatcher's decision on the
+       port's head register and the first beat of an idle lane in the cycle
+       its row arrives 2 more. The bounds now total 202 cycles, and the
+       deparser line is set by the payload reads of the lane.
      - top level ``tb_targets.latency_eight_step_three_ports`` at eight
        stages; proof ``parse_order`` of ``make formal``
