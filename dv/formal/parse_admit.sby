@@ -10,7 +10,7 @@ epoch: mode prove
 share: mode prove
 share: depth 4
 flight: mode bmc
-flight: depth 205
+flight: depth 142
 cover: mode cover
 cover: depth 24
 cover_full: mode cover

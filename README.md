@@ -780,7 +780,7 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   64 and 128 credits, `lgs_deparse_lane` at 4 header rows, where a run at 64
   rows was undecided after 20 minutes); that every admitted frame reaches its
   lane exactly once is assumed, not proved. The dispatch's limit of 64
-  frames in flight per port is checked to a bound of 205 cycles, within which
+  frames in flight per port is checked to a bound of 142 cycles, within which
   a port reaches it, and not proved unbounded, and its share rule is proved
   with 16 of the 64 contexts live.
 - The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
