@@ -29,7 +29,7 @@ bind lgs_top lgs_top_cover #(
     .NUM_STAGES(NUM_STAGES)
 ) u_cover (
     .clk_i   (clk_i),
-    .rst_ni  (rst_n),
+    .rst_ni  (ctrl_rst_n),
     .commit_i(commit),
     .slot_i  (stage_slot)
 );
