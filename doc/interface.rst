@@ -201,7 +201,7 @@ Reset and table sweep
 ---------------------
 
 ``rst_ni`` resets the whole block. It is synchronized inside the block, so it
-can be asserted asynchronously, and its release takes effect on the second
+can be asserted asynchronously, and its release takes effect on the third
 rising edge of ``clk_i`` after ``rst_ni`` rises. After reset the stages clear
 their table RAMs to valid-zero entries. Until this sweep has finished,
 ``rx_tready_o``, ``s_axil_awready_o``, ``s_axil_wready_o`` and

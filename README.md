@@ -192,8 +192,10 @@ Each item below is in the RTL and exercised by the unit testbenches named in
   stateful results and the meter colour.
 - Deparser, in leaves of registered outputs, with header compaction by header
   id, IPv4 header checksums of both levels, RFC 1624 updates of the inner and
-  the outer TCP or UDP checksum over the whole covered header region (one
-  checksum step module, instantiated for each level), header
+  the outer TCP or UDP checksum over the sent bytes of the covered header
+  region, an image byte counting only while its header is valid, on both the
+  parser's record and the deparser's sum (one checksum step module,
+  instantiated for each level), header
   growth to 256 bytes, four egress streamers with `sof`, drop, drop with
   mirror and CPU punts.
 - Control plane, in a host leaf (AXI4-Lite, registers, response FIFO,
@@ -210,40 +212,41 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 Each figure names the make target that measured it and the revision of the
-RTL it ran on, each case on a clean export of that revision's `rtl/`. The
-parser of 312f0e0 is this landing's in behaviour: the later RTL commits
-only cut leaves for layout (the checksum record leaf, and the context, finish,
-reorder and output leaves of the parser and the stage output register into
-slices), each with the same ports and cycle behaviour, and the re-cuts of the
-context, finish, reorder, output and stage output units were proved equivalent
-to the single leaves by induction with Yosys (the reorder store with its RAM
-wrapper as a black box on both sides). ebee0fc
-differs from it in the step share (six slots instead of eight) and the rank
-of a frame in the use cycle of its eighth step; the rows of the one- and
-twelve-stage builds and the insert row were not run again on 312f0e0.
+RTL it ran on. Rows on 7cacd04 ran on this landing's RTL. The rows on earlier
+revisions were not run again on it: they predate the descriptor bypass of the
+input port, the dispatcher's decision on the descriptor as presented, the
+direct start of an idle egress lane (together 7 cycles off the path from EOP
+to first beat), the two banks of the parse configuration and the checksum rule
+over sent bytes. The parser of 312f0e0 differs from ebee0fc in the step share
+(six slots instead of eight) and the rank of a frame in the use cycle of its
+eighth step.
 
 | Target | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
-| EOP accepted to first egress beat, 2 stages | reported | 79 to 82 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), this landing |
-| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 175 to 178 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s8]`), 312f0e0 |
+| EOP accepted to first egress beat, 2 stages | reported | 72 to 75 cycles by frame length, equal for hit and miss | `make test` (`tb_targets.latency`), 7cacd04 |
+| EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 168 to 171 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s8]`), 7cacd04 |
 | EOP accepted to first egress beat, 1 stage | reported | 63 to 66 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s1]`), ebee0fc |
 | EOP accepted to first egress beat, 12 stages | reported | 239 to 242 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s12]`), ebee0fc |
-| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops, no ingress stall, per-port order kept | `make targets` (`line_rate_64[top_s8]`), 312f0e0 |
+| 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops, at most 200 cycles | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, no ingress stall, per-port order kept, 171 to 182 cycles for every frame | `make targets` (`line_rate_64[top_s8]`), 7cacd04 |
 | the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,005 cycles (0.9995 per clock), zero drops | `make targets` (`line_rate_64[top_s12]`), ebee0fc |
-| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops | 10,000 frames in 10,008 cycles (0.9992 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s8]`), 312f0e0 |
+| 10,000 back-to-back frames of exactly eight parse steps, 8 stages | one packet per clock, zero drops, at most 200 cycles | 10,000 frames in 10,001 cycles (0.9999 per clock), zero drops, 183 to 186 cycles for every frame | `make targets` (`line_rate_eight_steps[top_s8]`), 7cacd04 |
 | the same at 12 stages | one packet per clock, zero drops | 10,000 frames in 10,024 cycles (0.9976 per clock), zero drops | `make targets` (`line_rate_eight_steps[top_s12]`), ebee0fc |
-| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop | `make targets` (`tb_targets.line_rate_malformed`), 312f0e0 |
+| 10% malformed frames, MAC-level kinds, 8 stages | no loss of good throughput, no corruption, every drop counted, at most 200 cycles | 9,078 of 9,078 good frames out at the offered rate, every one of the 1,076 malformed frames counted as a receive drop; 168 to 182 cycles for every good frame on 98fbf9c, whose RTL differs from this landing's in the dispatcher's first cycle after reset and the timing repair of the egress lane | `make targets` (`tb_targets.line_rate_malformed`), 312f0e0 |
 | 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9967 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 312f0e0 |
 | 10% budget-exhausting frames among back-to-back 64-byte frames, 8 stages | loss at most the parse time of the bad frames (design review DR11, 0.766 of the offered good rate) | 8,980 of 8,980 good frames out, 0.8776 of the offered good rate, no frame dropped for buffer space, corrupted or out of order | `make targets` (`tb_targets.line_rate_budget`), 312f0e0 |
 | 8-step frames of three ports at line rate, 8 stages | at most 200 cycles | 190 to 198 cycles | `make targets` (`latency_eight_step_three_ports`), 312f0e0 |
 | the same while the fourth port sends budget frames back to back | at most 200 cycles | 190 to 198 cycles | `make targets` (`latency_budget_neighbour`), 312f0e0 |
 | the same with one budget frame every 32 cycles | at most 200 cycles | 190 to 199 cycles | `make targets` (`latency_budget_neighbour_paced`), 312f0e0 |
-| one budget frame in 200 among three-step frames on the fourth port, all four ports at the rate of 100GbE at 64 bytes (0.992 frames per cycle) | at most 200 cycles for the 8-step frames, the fourth port's loss within the stated cost (design review DR21) | 40 of 6,000 eight-step frames over 200 cycles, all on one lane, at most 205; the fourth port lost 151.5 slots against a stated cost of 298.5, 35.25 against 37.0 for the first long frame | `make targets` (`ethernet_rate_sparse_budget`), 312f0e0, fails |
-| the same at a frame every four cycles on every port (1.0 frames per cycle) | as above | 187 of 6,000 eight-step frames over 200 cycles, at most 207; loss 142.5 slots against 283 | `make targets` (`line_rate_sparse_budget`), 312f0e0, fails |
+| one budget frame in 200 among three-step frames on the fourth port, all four ports at the rate of 100GbE at 64 bytes (0.992 frames per cycle) | at most 200 cycles for the 8-step frames, the fourth port's loss within the stated cost (design review DR21) | 6,000 eight-step frames at 183 to 192 cycles, none over 200 | `make targets` (`ethernet_rate_sparse_budget`), 7cacd04 |
+| the same at a frame every four cycles on every port (1.0 frames per cycle) | as above | 6,000 eight-step frames at 183 to 197 cycles, none over 200 | `make targets` (`line_rate_sparse_budget`), 7cacd04 |
 | jumbo and 64-byte frames mixed at line rate on four ports, the traffic manager draining at full rate, window fetches meeting the ingress writes of a jumbo and the payload reads of another, 8 stages | at most 200 cycles | 694 frames, 175 to 185 cycles (median 178); the 307 frames fetched while their port wrote one jumbo and sent another, 175 to 183 | `make targets` (`latency_bank_wait`), 312f0e0 |
 | window fetches beside two-beat bad frames rewound back to back into the bank that the egress lane reads every other cycle, 8 stages | a window of four words within 13 cycles of its first request, at most 200 cycles | every probe frame at the parser output within 35 cycles of admission (at most 59 allowed), frames the lane does not hold 179 to 187 cycles and lanes 1 to 3 175 to 190; 1,115 bad-FCS frames and 357 runts each counted once | `make targets` (`latency_rewind_wait`), bb04924 |
 | one port alone with 64-byte frames of 16 parse steps and 76-byte frames of 32 parse steps, each at the 100GbE line rate, 8 stages | no loss (the port's context share and step share allow 0.283 and 0.233 frames per cycle) | 0.248 frames per cycle at 16 steps and 0.217 at 32, each the offered rate, no drop, no growth of the lag behind the EOPs; 15.7 and 24.8 of the port's 32 contexts held on average | `make targets` (`long_frames_alone`), bb04924 |
-| frames around a commit under line-rate traffic, 8 stages | admission paused at most the parse time of the longest frame in flight, no frame lost, every frame parsed with the configuration of its epoch | admission paused 31 cycles against a longest parse in flight of 32, every old-epoch frame admitted before every new-epoch one, 2,035 frames carrying the marks of the new parse configuration, 3,200 of 3,200 frames out, 178 to 218 cycles of latency (2,134 over 200, design review DR22) | `make targets` (`latency_commit`), 312f0e0 |
+| frames around a commit under line-rate traffic, 8 stages | no admission slot taken by the commit, no frame lost, every frame parsed with the configuration of its epoch, at most 200 cycles | no gap in admission at the switch beyond the steady one-cycle gap, every old-epoch frame admitted before every new-epoch one, 3,200 of 3,200 frames out, 171 to 182 cycles | `make targets` (`latency_commit`), 7cacd04 |
+| 21 commits in a row, each changing an action word and two deparser header ids (one also a parse entry), under 64-byte eight-step frames at one frame every four cycles on each of four ports, 8 stages | no drop, at most 200 cycles, every frame with the configuration of its epoch | 22,336 of 22,336 frames out, no drop, one-cycle admission gap at every switch, 183 to 186 cycles | `make targets` (`commits_at_line_rate`), 7cacd04 |
+| 64-byte frames of exactly eight parse steps, one every four cycles on each of four ports, the ports in step, 2,500 a port, every stage active | at most 200 cycles | 10,000 frames at 183 to 186 cycles on 98fbf9c (see the malformed row) | `make targets` (`line_rate_eight_step_latency`), 98fbf9c |
+| the same with one frame in ten replaced by a MAC-level bad frame or an eight-step frame with a parse error | at most 200 cycles for the good frames, every bad frame counted | 9,117 good frames at 183 to 198 cycles, 618 receive drops and 178 parse drops each counted once, 176 punted or continued frames at 176 to 196 | `make targets` (`line_rate_eight_step_latency_bad_frames`), 7cacd04 |
+| 64-byte eight-step frames with 3% of frames 2,000 to 9,000 bytes long at the 100GbE byte rate on four ports | at most 200 cycles for frames that find their lane idle | 1,226 such frames at 183 to 191 cycles (138 long ones at 186 to 190); frames that wait behind a long frame on their own lane take up to 312 | `make targets` (`jumbo_mix_eight_step_latency`), 7cacd04 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 
 The eight-stage runs of all 19 end-to-end tests and the eight-stage
@@ -299,52 +302,87 @@ macros. A unit that contains other units keeps them as black boxes and times
 them through the boundary models of their own runs, the slow-corner model
 from a two-corner session and the fast-corner model from a session with the
 fast libraries alone. `repair_design` buffers high-fanout nets before timing,
-and reset pins are not timed. "Through" counts the combinational
+the reset net among them. "Through" counts the combinational
 input-to-output arcs of the unit's boundary model.
+
+The raw `rst_ni` of `lgs_top` goes to the two-flop synchronizer `u_rst_sync`
+and to one reset stage flop per unit instance (`lgs_rst_stage`, one for each
+input port, the parser, each stage, the deparser and the control unit). A
+stage flop is cleared by `rst_ni` and released by the synchronizer output, so
+the reset net of each unit starts at a flop of its own, and every unit leaves
+reset on the third rising edge of `clk_i` after `rst_ni` rises. Below
+`lgs_top` every unit takes `rst_ni` as a flop-driven input with the input
+delays of data, and `make synth` times its release at both corners with
+recovery and removal checks on every clear pin. A boundary model keeps these
+checks as setup and hold arcs of `rst_ni` against `clk_i`, so each parent
+times the release through its children and `lgs_top` from the stage flops to
+the `rst_ni` pin of every unit. The only exception is the raw `rst_ni` of
+`lgs_top`, whose paths to the clear pins of the synchronizer and the stage
+flops are false paths, because at its release the stage flops and the second
+synchronizer flop hold zero and the first synchronizer flop resolves in the
+second. `make synth` fails if the raw `rst_ni` reaches any other pin, if a
+unit whose `rst_ni` has loads has no timed reset path, or if its boundary
+model lacks either arc. The summary line of each unit gives the worst recovery
+slack at WC and BC and the worst removal slack at BC and WC, or `reset unused`,
+and `reset.rpt` holds the worst path of each check.
+
+These reset checks have run on the control hierarchy, `lgs_port_in`, the
+whole deparser hierarchy, the parser's context leaves and `lgs_parse_step`,
+`lgs_parse_finish_offer` and `_finish_slice`, on 92b4d4f (RTL of those units
+before this landing's latency and checksum changes, and the earlier minimum
+output delay of 0 ps), with positive slack everywhere: recovery at least
++1,072.0 ps (WC, `lgs_deparse`) and removal at least +44.5 ps (BC,
+`lgs_deparse_pack_low` and `_pack_high`, where removal is now the worst hold
+check). The rest of the parser, the stage hierarchy and `lgs_top` have not
+been run with them, so the release from the stage flops to every unit is not
+yet timed.
 
 `make synth` times each unit after buffering its ports, as global placement
 does, and then repairs the design, because an unbuffered input with a wide
 fanout on the parent's driver (`raddr_i` of `lgs_action_copy`, 77 pins) would
 otherwise leave a slew that placement never sees.
 
-`make synth` ran on every unit of this landing's hierarchy. The whole
-hierarchy ran on 20e3bc9, and the units whose files have changed since (the
-context, finish, reorder, output and stage output units, their new slice
-leaves, and the parents above them up to `lgs_top`) ran again on 2e85880,
-whose RTL is this landing's, with the boundary models of the other units
-from the first run. Those other units are the same on both revisions except
-that the parser and stage packages have since gained the constants and types
-of the new slices, which they do not use. Each row names its revision. With
-the synthesis given most of the machine's processor time, the whole
-hierarchy took 1 hour 58 minutes with four units side by side, and the
-re-run 1 hour 14 minutes with three. On 20e3bc9 `lgs_top` held 14,715,063
-cells and met the clock with the same slacks as on this landing's RTL.
+`make synth` has not run on the whole of this landing's hierarchy. The whole
+hierarchy ran on 20e3bc9, and the context, finish, reorder, output and stage
+output units with their slices and parents up to `lgs_top` again on 2e85880.
+The leaves whose RTL this landing changes ran again on their new RTL, each row
+naming its revision, with the earlier output minimum delay of 0 ps: the input
+port, the dispatcher, the parse TCAM's store and policy, the key leaf (its
+repair and timing session only, without boundary models), the checksum leaves
+of both ends, the lane entry builder and the egress lane. The dispatcher's row
+predates its rule of no admission in the first cycle after reset (e20fee2).
+`lgs_parse_hit` and `lgs_parse_step` (which now read the frame's bank of the
+parse configuration), the parse TCAM, the parse engine, `lgs_parse`,
+`lgs_deparse` and `lgs_top` were not run on this RTL, so their rows, and the
+paths through them, are of the earlier RTL. With the synthesis given most of
+the machine's processor time, the whole hierarchy took 1 hour 58 minutes with
+four units side by side.
 
 | Unit | Cells | Macros | WC setup slack (ps) | BC hold slack (ps) | Through | Revision |
 |---|---|---|---|---|---|---|
-| `lgs_port_in` | 10,961 | 8 | 459.3 | 12.5 | 0 | 20e3bc9 |
+| `lgs_port_in` | 11,061 | 8 | 484.2 | 12.5 | 0 | a4d1520 |
 | `lgs_ctrl_host` | 26,766 | 0 | 624.0 | 34.3 | 0 | 20e3bc9 |
 | `lgs_ctrl_engine` | 29,323 | 0 | 778.2 | 34.7 | 0 | 20e3bc9 |
 | `lgs_ctrl` | 56,089 | 0 | 667.3 | 65.8 | 0 | 20e3bc9 |
 | `lgs_deparse_cfg` | 21,469 | 0 | 810.2 | 45.7 | 0 | 20e3bc9 |
 | `lgs_deparse_emit` | 38,280 | 0 | 718.9 | 68.7 | 0 | 20e3bc9 |
-| `lgs_deparse_build` | 12,334 | 0 | 271.2 | 33.1 | 0 | 20e3bc9 |
-| `lgs_deparse_ipv4` | 7,993 | 0 | 348.8 | 33.1 | 0 | 20e3bc9 |
-| `lgs_deparse_ipsum` | 22,480 | 0 | 770.2 | 33.1 | 0 | 20e3bc9 |
-| `lgs_deparse_l4` | 12,389 | 0 | 629.2 | 33.1 | 0 | 20e3bc9 |
-| `lgs_deparse_region` | 10,265 | 0 | 372.3 | 33.1 | 0 | 20e3bc9 |
+| `lgs_deparse_build` | 11,986 | 0 | 277.5 | 33.1 | 0 | 98fbf9c |
+| `lgs_deparse_ipv4` | 8,433 | 0 | 330.4 | 37.2 | 0 | 5f045c2 |
+| `lgs_deparse_ipsum` | 24,642 | 0 | 740.3 | 33.1 | 0 | 5f045c2 |
+| `lgs_deparse_l4` | 12,350 | 0 | 570.5 | 36.7 | 0 | 5f045c2 |
+| `lgs_deparse_region` | 10,381 | 0 | 346.0 | 37.9 | 0 | 5f045c2 |
 | `lgs_deparse_csum` | 14,900 | 0 | 490.9 | 33.1 | 0 | 20e3bc9 |
 | `lgs_deparse_gap` | 17,170 | 0 | 557.4 | 33.1 | 0 | 20e3bc9 |
 | `lgs_deparse_pack_low` | 45,655 | 0 | 783.8 | 53.1 | 0 | 20e3bc9 |
 | `lgs_deparse_pack_high` | 21,852 | 0 | 801.6 | 53.1 | 0 | 20e3bc9 |
 | `lgs_deparse_beat` | 19,007 | 0 | 566.5 | 50.8 | 0 | 20e3bc9 |
-| `lgs_deparse_lane` (36,708 of its own) | 55,715 | 40 | 589.5 | 21.4 | 0 | 20e3bc9 |
+| `lgs_deparse_lane` (43,473 of its own) | 62,480 | 40 | 139.8 | 21.2 | 0 | 8d99518 |
 | `lgs_deparse` | 485,213 | 160 | 229.6 | 60.6 | 0 | 20e3bc9 |
 | `lgs_parse_ctx_ctrl` | 1,001 | 0 | 915.8 | 35.0 | 0 | 2e85880 |
 | `lgs_parse_ctx_window` | 3,447 | 0 | 1027.3 | 51.1 | 0 | 2e85880 |
 | `lgs_parse_ctx_phv` | 1,149 | 0 | 1116.9 | 53.8 | 0 | 2e85880 |
 | `lgs_parse_ctx` (124 of its own) | 24,105 | 0 | 887.6 | 73.3 | 0 | 2e85880 |
-| `lgs_parse_key` | 47,447 | 0 | 108.3 | 53.1 | 0 | 20e3bc9 |
+| `lgs_parse_key` (both banks, no boundary model) | 56,537 | 0 | 49.7 | 53.1 | | c44ac5a |
 | `lgs_parse_hit` | 44,250 | 0 | 643.2 | 53.1 | 0 | 20e3bc9 |
 | `lgs_parse_step` | 6,843 | 0 | 107.2 | 47.3 | 0 | 20e3bc9 |
 | `lgs_parse_window` | 33,455 | 0 | 885.6 | 67.1 | 0 | 20e3bc9 |
@@ -358,16 +396,16 @@ cells and met the clock with the same slacks as on this landing's RTL.
 | `lgs_parse_place` | 42,995 | 0 | 566.5 | 53.1 | 0 | 20e3bc9 |
 | `lgs_parse_finish` (0 of its own) | 35,075 | 0 | 736.0 | 91.1 | 0 | 2e85880 |
 | `lgs_parse_engine` (eight contexts) | 458,873 | 0 | 192.9 | 80.3 | 0 | 2e85880 |
-| `lgs_parse_store` | 34,685 | 0 | 806.3 | 35.8 | 0 | 20e3bc9 |
-| `lgs_parse_policy` | 11,580 | 0 | 783.1 | 36.7 | 0 | 20e3bc9 |
+| `lgs_parse_store` (shadow and two banks) | 53,837 | 0 | 805.6 | 35.8 | 0 | c44ac5a |
+| `lgs_parse_policy` (shadow and two banks) | 20,822 | 0 | 753.7 | 35.8 | 0 | c44ac5a |
 | `lgs_parse_tcam` (eight stores and the policy) | 289,062 | 0 | 739.4 | 98.4 | 0 | 20e3bc9 |
-| `lgs_parse_dispatch` | 4,648 | 0 | 209.6 | 33.1 | 64 | 20e3bc9 |
+| `lgs_parse_dispatch` | 4,421 | 0 | 186.1 | 38.2 | 0 | 5501f59 |
 | `lgs_parse_fetch` | 27,892 | 0 | 377.1 | 33.1 | 2,052 | 20e3bc9 |
 | `lgs_parse_order` | 4,792 | 0 | 477.3 | 35.9 | 0 | 20e3bc9 |
 | `lgs_parse_reorder` (1 of its own) | 47,521 | 60 | 836.6 | 60.6 | 0 | 2e85880 |
 | `lgs_parse_arbiter` (1 of its own) | 26,027 | 0 | 883.2 | 77.7 | 0 | 2e85880 |
-| `lgs_parse_region` | 10,124 | 0 | 394.0 | 33.1 | 0 | 20e3bc9 |
-| `lgs_parse_csum` (23,449 of its own) | 43,697 | 0 | 170.1 | 33.1 | 0 | 20e3bc9 |
+| `lgs_parse_region` | 10,231 | 0 | 383.9 | 50.7 | 0 | 5f045c2 |
+| `lgs_parse_csum` (80,100 of its own) | 100,562 | 0 | 609.1 | 33.1 | 0 | 5f045c2 |
 | `lgs_parse` | 4,257,336 | 240 | 218.4 | 38.5 | 0 | 2e85880 |
 | `lgs_xbar_slice` | 28,104 | 0 | 467.3 | 49.4 | 0 | 20e3bc9 |
 | `lgs_xbar_crc` | 7,171 | 0 | 868.3 | 68.7 | 0 | 20e3bc9 |
@@ -398,16 +436,17 @@ side.
 `lgs_top` meets the clock with +335.5 ps at WC and +33.1 ps at BC, and
 `lgs_parse` with +218.4 ps and +38.5 ps. `lgs_top` and every parent time
 their children through boundary models, which do not hold the paths inside
-them, and every leaf meets the clock on its own. The worst path of
-`lgs_parse` runs from an engine's context flags (`active_o`) to the dispatch
+them, and every leaf meets the clock on its own. On 2e85880 the worst path
+of `lgs_parse` ran from an engine's context flags (`active_o`) to the dispatch
 leaf's `ctx_active_i`, whose boundary model asks 1,124.4 ps of setup because
-`copy_o` of the dispatch leaf is an OR over the 64 flags with no register.
+`copy_o` of the dispatch leaf was an OR over the 64 flags with no register,
+an output that the two banks of the parse configuration have since removed.
 The flags leave the engine 324.2 ps after the clock at WC, against 247.2 ps
 on 20e3bc9 (+295.4 ps), because they now come from the context's control
 leaf through one more boundary. The fetch leaf likewise passes the port buffers' read data (`fetch_rdata_i`,
 `fetch_rvalid_i`) to the context window writes (`win_wr_o`) through logic
-alone. These are the only unregistered leaf outputs in the parser (the
-Through column), and neither reaches an output of `lgs_parse`, whose boundary
+alone. It is now the only unregistered leaf output in the parser (the
+Through column), and it does not reach an output of `lgs_parse`, whose boundary
 model has no through arc. The parser holds 4,257,336 cells and 240 macros
 (four reorder stores of 60), 150 cells of them its own, against 4,246,061
 cells, no macros and 623,271 cells of its own before the reorder store, when
@@ -447,8 +486,11 @@ at:
 
 `make pnr` runs the stock flow on leaves, from `syn/config.mk` with
 `LAYOUT=1` and `syn/constraint.sdc`: a clock of 1,667 ps and, on every data
-port, input and output delays of 333 ps maximum and 50 ps (inputs) and 0 ps
-(outputs) minimum, taken from the clock pin of one of the leaf's own flops.
+port, input and output delays of 333 ps maximum and minimum delays of 50 ps
+on inputs and -50 ps on outputs, taken from the clock pin of one of the leaf's
+own flops. Both minima come from one figure, so that an output holds for the
+50 ps after the clock that the receiving leaf assumes of its input, and hold
+between leaves closes without a run across their boundary.
 In the parent the flop at the other end of a port sits at the same clock
 insertion delay as the leaf's flops, and taken from the ideal edge the
 propagated clock after clock tree synthesis (about 425 ps WC and 290 ps BC in
@@ -459,6 +501,7 @@ bottom of their range (`lgs_salu` at depth 256, `lgs_tcam` at 16 entries,
 except where the pins need a longer die perimeter than 40% leaves them. Pins
 go on M4 and M5, and on the leaves with the most pins also on M6 and M7
 (`lgs_xbar_slice`, `lgs_parse_ctx_window`, `_ctx_phv`, `lgs_parse_fetch`,
+`lgs_parse_place`,
 `lgs_parse_finish_slice`, `_reorder_slice`, `_arbiter_meta`,
 `_arbiter_slice`, `lgs_deparse_build`, `_csum`, `_ipsum`, `_pack_low`,
 `_pack_high`, `_beat` and `lgs_stage_out_slice`), which holds 1.75 times as
@@ -482,11 +525,24 @@ values through reset (every control output must be known from the first
 cycle after reset), and one top-level test with the netlists of laid-out
 leaves in place of their RTL.
 
-Thirty-two of the 46 leaves finished layout and met every target on RTL that is
-this landing's for those leaves, and the netlists of thirty of them left
-reset with known outputs in Icarus. The others were not run or did not
-finish, so `make pnr` has not passed on this RTL and release 1.0 is not
-declared. `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
+Five leaves were laid out with the current minimum delays (the first five
+rows of the table, on a616420, whose RTL of those leaves is this landing's),
+and all five met every target and passed the reset check. Their worst hold
+path is now an output, at +2.2 to +8.9 ps, against +20 to +57 ps with the
+earlier output minimum of 0 ps, and none needed hold buffers.
+`lgs_parse_place` was stopped at the start of detailed routing (52,885 cells,
+a router beyond the memory left beside the other runs), and `lgs_parse_window`
+(18,438 port bits, about 1,020 um of perimeter with pins on M4 to M7, so it
+needs a cut into slices) and `lgs_action_copy` were not started. Every other
+row ran with the earlier output minimum of 0 ps, so its hold at the outputs is
+not checked against the current constraint, and the leaves whose RTL this
+landing changes (`lgs_port_in`, `lgs_parse_dispatch`, `_step`, `_store`,
+`_policy`, `_key`, `_hit`, `_csum`, `_region`, `lgs_deparse_build`, `_ipsum`,
+`_ipv4`, `_l4` and `_region`) have not been laid out on it. `make pnr` has
+therefore not passed on this RTL and release 1.0 is not declared. Under the
+earlier constraint, thirty-two of the 46 leaves had met every target and the
+netlists of thirty of them had left reset with known outputs in Icarus.
+In those earlier runs `lgs_xbar_crc`, `lgs_tcam`, `lgs_deparse_region` and
 `lgs_deparse_ipv4` were laid out on revision 51674c0, whose RTL of these
 leaves this landing leaves unchanged (they do not take the commit record,
 whose new bit is the only change to the files they compile), each leaf whose
@@ -508,6 +564,12 @@ their times count from there, as does the stage output slice's.
 
 | Leaf | Parameters | Cells | Area (um2) | Utilization | WC setup worst / total (ps) | BC hold worst (ps) | DRC | Routed | Reached |
 |---|---|---|---|---|---|---|---|---|---|
+| `lgs_parse_ctx_phv` | full size, pins on M4 to M7, a616420, minimum delays +50 / -50 ps | 1,812 | 238 | 0.48 | +787.0 / 0 | +8.4 | 0 | 1,926 of 1,926 | met, 364 s and 1.39 GB; reset check passed (256 bits of `phv_o` against the RTL) |
+| `lgs_parse_ctx_window` | full size, pins on M4 to M7, a616420, minimum delays +50 / -50 ps | 4,889 | 700 | 0.48 | +584.3 / 0 | +8.9 | 0 | 4,745 of 4,745 | met, 2,619 s and 3.18 GB; reset check passed (1,024 bits of `window_o`) |
+| `lgs_parse_run` | full size, a616420, minimum delays +50 / -50 ps | 21,664 | 2,309 | 0.44 | +138.3 / 0 | +4.7 | 0 | 22,872 of 22,872 | met, 8,083 s and 6.72 GB, eight router passes (9,563 violations after the first); reset check passed |
+| `lgs_xbar_crc` | full size, a616420, minimum delays +50 / -50 ps | 8,193 | 1,132 | 0.42 | +819.5 / 0 | +7.0 | 0 | 8,209 of 8,209 | met, 3,263 s and 3.12 GB; reset check passed |
+| `lgs_tcam` | 16 entries, a616420, minimum delays +50 / -50 ps | 15,459 | 2,210 | 0.44 | +433.2 / 0 | +2.2 | 0 | 14,775 of 14,775 | met, 1,772 s and 5.63 GB from global routing (the first run stopped for memory in detailed routing); reset check passed |
+| `lgs_parse_place` | full size, pins on M4 to M7, a616420, minimum delays +50 / -50 ps | | 5,866 | 0.45 | | | | | stopped at the start of detailed routing for memory (52,885 cells after global routing, +177.4 ps setup and +2.1 ps hold estimated there) |
 | `lgs_xbar_crc` | full size | 8,193 | 1,132 | 0.42 | +819.5 / 0 | +57.0 | 0 | 8,209 of 8,209 | met, 7,491 s and 3.25 GB |
 | `lgs_tcam` | 16 entries | 15,459 | 2,210 | 0.44 | +433.2 / 0 | +32.5 | 0 | 14,775 of 14,775 | met, 8,657 s and 5.5 GB |
 | `lgs_deparse_region` | full size | 12,880 | 1,493 | 0.45 | +119.5 / 0 | +31.2 | 0 | 14,296 of 14,296 | met, 1,039 s and 4.1 GB |
@@ -673,9 +735,12 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
 
 ## Known issues
 
-- Release 1.0 is not declared. `make pnr` has not passed: 32 of the 46
-  leaves finished layout and met every target (see Layout), and the others
-  were not run on this RTL or did not finish. Misses after two attempts:
+- Release 1.0 is not declared. `make pnr` has not passed: five leaves met
+  every target with the current minimum port delays (+50 ps on inputs, -50
+  ps on outputs), 27 more met it under the earlier output minimum of 0 ps and
+  are not checked against the current one (nine of them on RTL that this
+  landing has since changed), and the others were not run on
+  this RTL or did not finish (see Layout). Misses after two attempts:
   `lgs_xbar_slice` left global-route overflow (40% and 25% utilization),
   the action unit's leaf did not finish (the slot alone killed by the
   out-of-memory killer at 16 GB, then `lgs_action_group` stopped with 51,705
@@ -685,8 +750,9 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
   256, killed at 17.1 GB), `lgs_salu` (depth 256, killed at 9.4 GB) and
   `lgs_parse_extract` (routed with no violation but 25.9 ps short of setup at
   WC, after a first run stopped for memory) have had one attempt, and
-  `lgs_parse_key`, `_hit`, `_window`, `_place`, `_store`, `_csum`,
-  `lgs_action_copy` and `lgs_deparse_pack_low` none on this RTL. The key,
+  `lgs_parse_key`, `_hit`, `_window`, `_store`, `_csum`, `lgs_action_copy`
+  and `lgs_deparse_pack_low` none on this RTL (`lgs_parse_place` was stopped
+  for memory at the start of detailed routing). The key,
   hit and window leaves take about 18,000 to 28,000 port bits each and are
   set by their pins, like the leaves that have been cut into slices. A full
   `make pnr` on this machine takes many hours, with at most two large
@@ -703,40 +769,53 @@ those of `lgs_deparse_cfg`, `_build`, `_ipsum` and `_csum`.
 - The RAM wrapper maps each reorder store onto 60 `fakeram7_128x64` macros,
   the smallest tiling by macro area (20,640 against 22,755 um2), where the
   architecture's memory table has 15 `fakeram7_64x256`.
-- Two leaves of the parser have outputs that are not registered: `copy_o` of
-  `lgs_parse_dispatch` (an OR over the 64 context flags) and `win_wr_o` of
+- One leaf of the parser has outputs that are not registered: `win_wr_o` of
   `lgs_parse_fetch` (the port buffers' read data steered into the context
   windows). The architecture registers every leaf boundary, and the layout's
-  port delays assume it, so these paths are held to what the input and
-  output delays leave of the period. `lgs_parse` meets the clock with them.
-- `lgs_parse_key` (47,447 cells), `lgs_deparse_pack_low` (45,655),
-  `lgs_action_copy` (45,446), `lgs_parse_hit` (44,250), `lgs_parse_place`
-  (42,995) and `lgs_cntmtr` (41,721) are above the 40,000 cells of a layout
-  leaf. The parser's engine leaves are cut only at the three registers of
+  port delays assume it, so this path is held to what the input and output
+  delays leave of the period.
+- `lgs_parse_csum` (100,562 cells, 80,100 of them its own, most of them the
+  copy of the deparser's header id banks and the per-byte select of the sent
+  bytes), `lgs_parse_key` (56,537), `lgs_parse_store` (53,837),
+  `lgs_deparse_pack_low` (45,655), `lgs_action_copy` (45,446),
+  `lgs_parse_hit` (44,250 with one bank of the parse configuration, not
+  synthesized with two), `lgs_parse_place` (42,995) and `lgs_cntmtr`
+  (41,721) are above the 40,000 cells of a layout leaf. The header id copy
+  of the checksum leaf could be a leaf of its own, which has not been done. The parser's engine leaves are cut only at the three registers of
   the step, as the architecture requires, and the counter and meter is laid
   out at full size because its sizes are fixed.
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- Eight-step latency beside sparse budget frames. With one budget frame in
-  200 among three-step frames on one port and eight-step frames on the other
-  three, all at the rate of four 100GbE ports at 64 bytes, 40 of 6,000
-  eight-step frames take 201 to 205 cycles from EOP to the first egress beat,
-  all on one lane, after two of the eight long frames
-  (`tb_targets.ethernet_rate_sparse_budget`, listed in
-  `dv/known_failures.txt`), and at a frame every four cycles on every port,
-  above that rate, 187 take up to 207 (`line_rate_sparse_budget`, listed).
-  This is the best figure after two attempts: the reorder store with the
-  step-slot rule (32 frames over, at most 202, at a frame every four cycles on
-  ebee0fc), then a step share of eight slots and the long-frame rank from the
-  eighth step's use cycle (312f0e0), which brought the budget-port unit case
-  from 48 to 44 cycles and kept the neighbour and three-port cases at 190 to
-  198 cycles. Without a budget port eight-step frames of three ports at line
-  rate already take 190 to 198 cycles, and in the parser's unit bench the
-  store line (offer, write, release wait and hand-off) takes 8 to 14 cycles
-  against the 10 of the latency budget, so a few cycles of release wait
-  while the budget port drains its backlog take them over.
+- The latency budget of the parser format, with every wait at its bound at
+  once (admission beside three other ports, three refusals of a window word,
+  eight cycles for a step slot, a store write behind a release and four
+  cycles of release wait), totals 202 cycles at eight stages against the
+  required 200, of which 183 are fixed. Every measured eight-step frame at
+  four-port line rate stays within the limit (at most 198 cycles, with one
+  frame in ten bad), and so do the cases beside sparse budget frames (at most
+  197). This is the best figure after two attempts: the descriptor bypass of
+  the input port and the direct start of an idle lane (204), then the
+  dispatcher's decision on the descriptor as presented and the lane entry
+  one stage earlier (202). An idle lane's first beat is now set by the
+  payload reads of the port buffer, whose refusal bound gives them 8 cycles
+  from the lane entry, so a shorter deparser checksum chain would gain
+  nothing there without an earlier payload request.
+- Frames that follow a long frame on their own egress lane wait for it to be
+  sent: in `tb_targets.jumbo_mix_eight_step_latency` such frames take up to
+  312 cycles from EOP to first beat, while every frame that finds its lane
+  idle takes at most 191. The case asserts the limit on the frames that find
+  their lane idle only.
+- The sent-byte rule of the checksums pairs bytes into words by image
+  position, so an odd number of unsent bytes between sent L4 bytes pairs them
+  otherwise than on the wire, and the pseudo-header length is not updated for
+  a change of the sent length. An L4 header sent without its IP header still
+  follows changes to the unsent address bytes. The deparser format states
+  these rules, and no test program places headers that way.
+- The admission proof's share rule is proved without commits; with the loads
+  and switches of the harness neither k-induction nor `abc pdr` closed it, so
+  shares that change at a commit are checked only in the parser testbench.
 - The second bank of the parse configuration, which lets a commit run
   without pausing admission (design review DR17 and DR22), costs cells and
   pins. Each of the eight `lgs_parse_store` leaves holds a shadow and two
