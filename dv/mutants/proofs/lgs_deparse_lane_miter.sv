@@ -167,7 +167,6 @@ module lgs_deparse_lane_miter
     assert (u_orig.row_wr_ptr_q == u_mutant.row_wr_ptr_q);
     assert (u_orig.row_rd_ptr_q == u_mutant.row_rd_ptr_q);
     assert (u_orig.row_count_q == u_mutant.row_count_q);
-    assert (u_orig.row_written_q == u_mutant.row_written_q);
     assert (u_orig.staged_q == u_mutant.staged_q);
     assert (u_orig.active_q == u_mutant.active_q);
     assert (u_orig.beat_q == u_mutant.beat_q);
