@@ -82,23 +82,24 @@ be run one at a time.
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
 
-`.ci/run` was measured on two cores (`taskset -c 0,1`, every other process
-of the machine kept on its other six cores) with an empty HOME, on a clean
-clone of revision c5d330e, whose tree differs from this landing in the
-README and in one function of the gate-level scripts moved into the
-simulation helpers, after which the common unit test was run again and
-passed. With 20 GB available it chose 2 jobs. It passed its 7 targets
-in 3,998 s (67 minutes) of wall time, with 7,150 s of processor time and a
-peak resident memory of 9.6 GB summed over its processes. By target (wall,
-processor): test-top 1,334 s and 1,935 s, test-units 2,563 s and 1,924 s
-(118 items), mutants 1,225 s and 1,825 s (30 drawn rows, 10 regression
-rows, 3 proofs), formal 1,277 s and 1,035 s (40 proofs), lint 1,496 s and
-209 s (33 runs), elab 1,460 s and 220 s, coverage 3 s, with lines at
-98.8% (1,351 of 1,368 points), branches at 99.4% (1,678 of 1,688) and 88 of
-88 cover points. The other six cores
-ran synthesis, layouts and a gate-level build at the same time. The last
-eight-core measurement, on 0262aa9, took 2,282 s (38 minutes) with 7,117 s
-of processor time beside two layouts.
+`.ci/run` was last measured on eight cores with an empty HOME, on a clean
+clone of 745009d, whose tree differs from this landing in the README and in
+the miter of the waived mutant M26, which still compared a lane register that
+the RTL no longer has and so failed to elaborate. With 22 GB available it
+chose 5 jobs, and six of its seven targets passed in 2,173 s (36 minutes)
+with 9,097 s of processor time and a peak resident memory of 13.8 GB summed
+over its processes. By target (wall, processor): test-top 1,095 s and 2,729
+s (58 items), test-units 1,530 s and 2,398 s (124 items), mutants 1,297 s
+and 2,145 s (30 drawn rows and 10 regression rows as required, then the M26
+miter failed), formal 662 s and 1,315 s (40 proofs), lint 214 s and 228 s,
+elab 1,146 s and 280 s, coverage 3 s, with lines at 98.8% (1,370 of 1,387
+points), branches at 99.4% (1,728 of 1,738) and 88 of 88 cover points.
+`make mutants` alone then passed on a clean clone of c9ddff0, whose tree
+differs from this landing in the README only, in 1,085 s on eight cores (30
+drawn rows and 10 regression rows as required, the three proofs passed). The run was not repeated on two cores. The last two-core
+measurement, on c5d330e, passed in 3,998 s (67 minutes) with 7,150 s of
+processor time; this landing's run takes 9,097 s, which at the same
+efficiency comes to about 85 minutes on two cores.
 
 A top-level case spends most of its processor time in the Verilator model
 (in a profile of `tb_e2e.syn_counter_program`, 76% in the model and 20% in
