@@ -87,7 +87,8 @@ def apply_checksums(image, levels, sent=None):
         if record.ip_kind == 1:
             off = record.ip_off
             ihl = image[off] & 0xF
-            header = bytes(image[off + k] if off + k < P.IMAGE_BYTES else 0 for k in range(4 * ihl))
+            header = bytes(image[off + k] if off + k < P.IMAGE_BYTES and (sent is None or sent[off + k])
+                           else 0 for k in range(4 * ihl))
             results.append((off + 10, ipv4_header_checksum(header)))
     for at, value in results:
         _put_word(image, at, value)

@@ -179,13 +179,13 @@ class Config:
 def hidden_writes(deparser_cfg, parsed, final, meta):
     """An action changed an image byte that is not emitted but that a checksum still counts.
 
-    The L4 region sums leave out the bytes that are not sent, while the IPv4 header checksum
-    and the address sum of an L4 checksum take their bytes whether or not they are sent.
+    The L4 region sums and the IPv4 header checksum leave out the bytes that are not sent,
+    while the IHL byte and the address sum of an L4 checksum are read whether or not they are.
     """
     counted = set()
     for record in meta.csum:
         if record.ip_kind == 1:
-            counted.update(range(record.ip_off, record.ip_off + 4 * (parsed[record.ip_off] & 0xF)))
+            counted.add(record.ip_off)
         if record.l4_kind and record.ip_kind:
             first, size = (12, 8) if record.ip_kind == 1 else (8, 32)
             counted.update(range(record.ip_off + first, record.ip_off + first + size))
