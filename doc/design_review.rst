@@ -116,8 +116,7 @@ Architecture review
      - parse ``test_throughput``; capacity stated in the parser format
        document; top level ``tb_targets.line_rate_budget`` at eight stages
        asserts the loss of good throughput against three 8-step parse times
-       per budget frame and fails (ports drop good frames for buffer space),
-       a known issue of the README
+       per budget frame (figures in the implementation manual, Measurements)
 
 Second review
 -------------
@@ -238,7 +237,8 @@ reviewed with the requirements and the changed plan only.
        cells: operation slot and write-back slice, crossbar slice and CRC
        block, engine step datapath, and the context's control, window slice
        and PHV slice.
-     - leaf cell counts of ``make synth`` in the README
+     - leaf cell counts of ``make synth`` in the implementation manual,
+       Synthesis
    * - DR14
      - With a 16-cycle stage the admission-to-streamer round trip at twelve
        stages is about 255 cycles, which needs about 64 credits at line rate,
@@ -284,7 +284,8 @@ the changed plan only.
        ``lgs_parse_place``) reach the context later.
      - parse ``test_throughput`` and ``test_engine_capacity`` (8.000 steps per
        cycle, 1.000 per engine), ``test_random_entries``,
-       ``test_error_first_and_last_step``; leaf synthesis in the README
+       ``test_error_first_and_last_step``; leaf synthesis in the implementation
+       manual, Synthesis
    * - DR16
      - A budget frame holds its context for about 108 cycles and the frames of
        its port wait behind it, so the port buffer drops good frames when
@@ -297,8 +298,7 @@ the changed plan only.
        rule (DR20, DR21).
      - top level ``tb_targets.line_rate_64`` and
        ``tb_targets.line_rate_budget`` at eight stages (figures in the
-       README), of which ``line_rate_budget`` fails because the ports drop
-       good frames for buffer space, a known issue of the README; parse
+       implementation manual, Measurements); parse
        ``test_contention``
    * - DR17
      - The parser pauses dispatch at a commit until old-epoch frames have
@@ -328,12 +328,10 @@ the changed plan only.
        past their eighth step. These classes were later replaced by those of
        DR20.
      - parse ``test_latency_beside_budget_frames`` (36 to 41 cycles pop to
-       slot) and ``test_budget_port_beside_line_rate``, which fails with
-       budget frames back to back (up to 60 cycles against 44), a known issue
-       of the README; top level ``tb_targets.latency_budget_neighbour_paced``
-       at eight stages, and ``tb_targets.latency_budget_neighbour``, which
-       fails with budget frames back to back (21 of 1,800 frames over 200
-       cycles), also a known issue
+       slot) and ``test_budget_port_beside_line_rate``; top level
+       ``tb_targets.latency_budget_neighbour_paced`` and
+       ``tb_targets.latency_budget_neighbour`` at eight stages (figures in the
+       implementation manual, Measurements)
    * - DR19
      - Counters and meters have fixed sizes, so they cannot be laid out at a
        reduced parameter value.
@@ -341,7 +339,7 @@ the changed plan only.
      - ``lgs_cntmtr`` is laid out at full size. Its arrays are macros and its
        logic is near 40,000 cells.
      - ``make pnr`` lists ``lgs_cntmtr`` among its leaves at full size; the
-       README's layout section gives its result or says that it was not run
+       implementation manual's Layout section gives its result
 
 Parser reorder change
 ---------------------
@@ -409,7 +407,7 @@ parsed was reviewed with the requirements and the changed plan only.
        at the ports for it. The second bank adds a third copy of the TCAM
        entries to the store leaves and a bank select in front of the compare
        of each key leaf and the first-hit read of each hit leaf (figures in
-       the README).
+       the implementation manual, Synthesis).
      - top level ``tb_targets.commits_at_line_rate``
    * - DR23
      - A store depth taken from measurement breaks the index. With a depth of
