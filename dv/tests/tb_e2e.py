@@ -21,7 +21,7 @@ from env.traffic import KINDS, FrameMaker
 from lgsmodel.exact import key_for_slots
 from lgsmodel.ingress import RX_KEEP_LAST
 from tb_targets import INSERT_LIMIT, INSERT_PATH, Handshakes, timed_insert
-from tests.cases import parse_budget, unsent_checksums, vxlan_checksums, vxlan_rewrite
+from tests.cases import odd_checksums, parse_budget, unsent_checksums, vxlan_checksums, vxlan_rewrite
 
 WATCHDOG = 600000
 # AXI4-Lite writes of one descriptor, with margin
@@ -1158,3 +1158,63 @@ async def checksums_over_absent_headers(dut):
     """Besides the tail words, stage 0 writes the image bytes of the L4 and IP headers that the
     frame does not have (the UDP bytes of a TCP frame inside its checksum region)."""
     await unsent_checksum_case(dut, absent_headers=True, seed=72)
+
+
+ODD_FRAMES = 400
+
+
+@cocotb.skipif(STAGES_BUILT < 2, reason="the program uses two stages")
+@cocotb.test()
+async def checksums_at_odd_offsets(dut):
+    """Every header at an odd image byte, so that L4 words pair an odd image byte with the next
+    one and several fields straddle two containers: rewrites of addresses, TTL and port, an
+    L4 checksum written by an action, and a shim pushed or popped behind the L4 header. Every
+    egress frame equals the rebuild of odd_checksums.expected, and scapy verifies each
+    checksum that the deparser rules leave valid."""
+    # a pushed or popped shim leaves the L4 checksum with the arriving pseudo-header length,
+    # so the scoreboard's own scapy check is off and the case checks by mode
+    e = Env(dut, WATCHDOG, seed=73, scapy_check=False)
+    await e.start()
+    await setups.load(e.lgs, odd_checksums.program)
+    await e.lgs.wait_commit_done()
+    rng = random.Random(73)
+    for port, frame in odd_checksums.traffic(rng, ODD_FRAMES):
+        e.sources[port].send(mac.good(frame), gap=rng.randrange(3))
+    await e.scoreboard.drain()
+
+    failures = []
+    kinds = {}
+    for port in PORTS:
+        sent = [i for i in e.model.egress[port] if e.model.packets[i].egress.sent]
+        frames = e.sinks[port].frames
+        if len(frames) != len(sent):
+            failures.append(f"lane {port}: {len(frames)} frames, model sent {len(sent)}")
+        for pkt_id, frame in zip(sent, frames):
+            original = e.model.packets[pkt_id].frame
+            kind = odd_checksums.kind_of(original)
+            kinds[kind] = kinds.get(kind, 0) + 1
+            problems = []
+            want = odd_checksums.expected(original)
+            if frame.data != want:
+                problems.append(f"egress differs from the rebuild\n  got  {frame.data.hex()}\n  want {want.hex()}")
+            _, scapy_problems = dissect.check_frame(frame.data)
+            if kind[0] in (odd_checksums.MODE_PUSH, odd_checksums.MODE_POP):
+                scapy_problems = [text for text in scapy_problems if "IPv4" in text and "header" in text]
+            problems += [f"scapy: {text}" for text in scapy_problems]
+            if problems and len(failures) < 10:
+                failures.append(f"lane {port} packet {pkt_id} {kind}: " + "; ".join(problems))
+    dut._log.info("egress frames by (mode, protocol, IP version, checksum kind): %s", sorted(kinds.items()))
+    try:
+        await e.finish()
+    except AssertionError as failure:
+        failures.append(f"scoreboard: {str(failure)[:3000]}")
+    if sum(kinds.values()) != ODD_FRAMES:
+        failures.append(f"{sum(kinds.values())} of {ODD_FRAMES} frames checked")
+    combos = {kind[:3] for kind in kinds}
+    if len(combos) != 4 * len(odd_checksums.MODES):
+        failures.append(f"(mode, protocol, IP version) seen {sorted(combos)}")
+    csums = {(kind[1], kind[3]) for kind in kinds}
+    for needed in ((17, "zero"), (17, "computes to zero"), (6, "computes to zero"), (17, "written over zero")):
+        if needed not in csums:
+            failures.append(f"no frame of (protocol, checksum kind) {needed}")
+    assert not failures, "\n".join(failures)

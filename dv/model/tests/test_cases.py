@@ -10,8 +10,8 @@ from lgsmodel import Model, Recorder, encoder as enc, phv as P
 from lgsmodel.parser import parse
 from test_stateful import Rfc2698
 from tests.cases import basic_graph as G
-from tests.cases import (ecmp, meter_classes, parse_budget, random_program, syn_counter, unsent_checksums, vxlan_acl,
-                         vxlan_rewrite)
+from tests.cases import (ecmp, meter_classes, odd_checksums, parse_budget, random_program, syn_counter,
+                         unsent_checksums, vxlan_acl, vxlan_rewrite)
 
 MAC = dict(src="02:00:00:00:00:01", dst="02:00:00:00:00:02")
 
@@ -24,7 +24,7 @@ def configured(case):
 
 def test_every_program_encodes_and_is_accepted():
     for case in (G, vxlan_acl, syn_counter, meter_classes, ecmp, random_program, vxlan_rewrite, parse_budget,
-                 unsent_checksums):
+                 unsent_checksums, odd_checksums):
         assert case.DESCRIPTION.strip()
         rec = Recorder()
         case.program(rec)
@@ -203,3 +203,16 @@ def test_unsent_checksums():
                 assert any(pkt.phv.get(P.W(w)) for w in (10, 12, 15, 16, 25, 28, 29, 30, 31))
             kinds.add((type(layer).__name__, IP in packet))
         assert len(kinds) == 4, kinds
+
+
+def test_odd_checksums():
+    """Headers at odd image bytes: the model's egress equals the rebuild of the checksum rules."""
+    m = Model(num_stages=odd_checksums.STAGES)
+    odd_checksums.program(m.fw)
+    kinds = set()
+    for port, frame in odd_checksums.traffic(random.Random(74), 200):
+        pkt = m.packet(port, frame)
+        assert not pkt.hidden_writes
+        assert pkt.egress.data == odd_checksums.expected(frame), odd_checksums.kind_of(frame)
+        kinds.add(odd_checksums.kind_of(frame)[:3])
+    assert len(kinds) == 4 * len(odd_checksums.MODES)
