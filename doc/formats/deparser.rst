@@ -128,13 +128,21 @@ emitted byte from ``l4_off`` on is reflected, and a header that an action
 marks valid or invalid from ``l4_off`` on is added to the sum or taken out of
 it. Changes to the pseudo-header length, to the word alignment of bytes after
 an odd number of bytes that are not emitted, and to frame bytes outside the
-header image, such as the payload, are not reflected. An address sum follows
-every change to its bytes, also when they are not emitted.
+header image, such as the payload, are not reflected, and neither is a
+rewrite of the pseudo-header's protocol byte (the IPv4 protocol or the IPv6
+next header), which neither sum covers. An address sum follows every change
+to its bytes, also when they are not emitted. The parser takes its address
+sum from the frame, so a parse program must place the addresses of each level
+in the image at the offsets above, or every checksum of that level is
+changed.
 
 UDP has two extra rules for each level. A zero ``HC`` means that no checksum
 is in use, so it is sent as zero without an update. A nonzero ``HC`` whose
 update gives 0x0000 is sent as 0xFFFF. A 0xFFFF checksum of an unchanged packet
-therefore stays 0xFFFF. A TCP result is sent as computed.
+therefore stays 0xFFFF. The zero rule is applied over IPv6 as well, so a UDP
+frame over IPv6 that arrives with a zero checksum, which RFC 8200 does not
+allow, leaves with it. A TCP result is sent as computed, so an unchanged TCP
+checksum of 0xFFFF leaves as 0x0000.
 
 Slot kinds
 ^^^^^^^^^^

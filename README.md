@@ -224,7 +224,9 @@ implementation manual, Measurements, Synthesis and Layout.
   pairs bytes by image position (not as on the wire, across an odd number of
   unsent bytes), does not update the pseudo-header length for a change of the
   sent length and lets an L4 header sent without its IP header follow its
-  unsent address bytes. No test program places headers that way.
+  unsent address bytes. No test program places headers that way. A rewrite
+  of the IPv4 protocol or IPv6 next header byte is not reflected in the L4
+  checksum, and a zero UDP checksum over IPv6 is passed as it arrived.
 - The admission proof's share rule is proved without commits. With the loads
   and switches of the harness neither k-induction nor `abc pdr` closed it, so
   shares that change at a commit are checked only in the parser testbench.
