@@ -107,7 +107,7 @@ FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx_window lgs_parse_ctx_phv \
   lgs_deparse_build lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low \
   lgs_deparse_pack_high lgs_deparse_beat lgs_stage_out_slice lgs_parse_fetch
 FOUR_PIN_LAYER_LEAVES += lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
-  lgs_parse_arbiter_slice lgs_parse_place
+  lgs_parse_arbiter_slice lgs_parse_place lgs_deparse_ipv4
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 
@@ -115,10 +115,11 @@ export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),
 # leaves them, from the perimeter that pin placement asks for, with some
 # margin. The crossbar slice at 40% with pins on M4 to M7 left global-route
 # overflow after 29 extra iterations. The high byte packer asked 615 um of
-# perimeter at 40% with its 6,408 pins, against 330 um. The IPv4 checksum leaf
-# has 4,296 pins against 4,136 positions on M4 and M5 at 40%, the egress beat
-# leaf 4,660 against 2,932, the window fetch 4,246 against 4,004.
-UTILIZATION_lgs_deparse_ipv4 = 25
+# perimeter at 40% with its 6,408 pins, against 330 um. The egress beat leaf
+# has 4,660 pins against 2,932 positions on M4 and M5 at 40%, the window fetch
+# 4,246 against 4,004. The IPv4 checksum leaf, with the sent-byte rule, has
+# 2,943 pins against 2,804 positions on M4 and M5 even at 25%, so its pins go
+# on M4 to M7 at 40%.
 UTILIZATION_lgs_deparse_build = 16
 UTILIZATION_lgs_deparse_pack_low = 30
 UTILIZATION_lgs_deparse_pack_high = 30
