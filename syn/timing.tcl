@@ -56,13 +56,38 @@ proc reset_path_args { design children } {
   return [list -to $pins]
 }
 
-# loads of rst_ni inside the unit
+# timing types of the rst_ni arcs in a boundary model
+proc model_reset_arcs { model } {
+  set arcs {}
+  set handle [open $model]
+  set pin ""
+  while { [gets $handle line] >= 0 } {
+    if { [regexp {^\s*(?:pin|bus)\s*\("?([^")]+)"?\)} $line -> pin] } {
+      continue
+    }
+    if { $pin eq "rst_ni" && [regexp {timing_type\s*:\s*(\w+)} $line -> type] } {
+      lappend arcs $type
+    }
+  }
+  close $handle
+  return [lsort -unique $arcs]
+}
+
+# Loads of rst_ni inside the unit. The rst_ni pin of a child whose boundary
+# model has no reset arc is no load, because that child clears no flop.
 proc reset_loads {} {
+  global children models
   set loads 0
   foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
-    if { [get_property $pin direction] eq "input" } {
-      incr loads
+    if { [get_property $pin direction] ne "input" } {
+      continue
     }
+    set ref [get_property [get_cells -of_objects $pin] ref_name]
+    if { [lsearch -exact $children $ref] >= 0
+         && [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] == 0 } {
+      continue
+    }
+    incr loads
   }
   return $loads
 }
@@ -94,19 +119,7 @@ if { [info exists ::env(MODEL_CORNER)] } {
   # The model writer turns recovery and removal into setup and hold arcs of
   # rst_ni. A unit whose reset has loads must keep both, or no parent could
   # time its release.
-  set reset_arcs {}
-  set handle [open $model]
-  set pin ""
-  while { [gets $handle line] >= 0 } {
-    if { [regexp {^\s*(?:pin|bus)\s*\("?([^")]+)"?\)} $line -> pin] } {
-      continue
-    }
-    if { $pin eq "rst_ni" && [regexp {timing_type\s*:\s*(\w+)} $line -> type] } {
-      lappend reset_arcs $type
-    }
-  }
-  close $handle
-  set reset_arcs [lsort -unique $reset_arcs]
+  set reset_arcs [model_reset_arcs $model]
   if { $design ne "lgs_top" && [reset_loads] > 0 } {
     foreach type {setup_rising hold_rising} {
       if { $type ni $reset_arcs } {
