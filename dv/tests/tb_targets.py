@@ -1736,6 +1736,13 @@ async def jumbo_mix_eight_step_latency(dut):
     e, templates = await bring_up_eight_steps(dut, 45, 400000)
     rng = random.Random(45)
     schedules = [jumbo_mix_schedule(rng, templates, JUMBO_MIX_FRAMES) for _ in range(4)]
+    config = e.model.config.parser(1)
+    for schedule in schedules:
+        for _, frame in schedule:
+            if len(frame) > 64:
+                result = parse(config, frame, 0)
+                assert (result.steps, result.perr) == (8, P.PERR_NONE), \
+                    f"{len(frame)}-byte frame takes {result.steps} steps, parse error {result.perr}"
     await feed_schedules(e, schedules)
     e.harness.extend(max(schedule[-1][0] for schedule in schedules) + 100000)
     rx, perr, tx = await settle(e)
