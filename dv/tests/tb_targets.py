@@ -750,6 +750,7 @@ async def latency_commit(dut):
               "old_out_after_resume": old_out_after_resume, "frames_marked_queue_session": marked,
               "old_admitted_after_commit_write": during_copy,
               "last_old_admitted_after_commit_cycles": last_old + offset - commit_cycle,
+              "first_new_admitted_after_commit_cycles": first_new + offset - commit_cycle,
               "latency": latency_figures(latencies)}
     failures = list(e.scoreboard.errors[:10])
     if result["egress_frames"] != 4 * count or result["rx_drops"] or result["tx_drops"]:
@@ -760,6 +761,11 @@ async def latency_commit(dut):
                         f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
     if pause <= 0:
         failures.append(f"an old-epoch frame was admitted {-pause} cycles after the first new-epoch frame")
+
+    # the commit answers after admission has moved on, so frames admitted later must be new-epoch
+    if first_new + offset - commit_cycle > answered:
+        failures.append(f"the first new-epoch frame was admitted {first_new + offset - commit_cycle} cycles after "
+                        f"the commit started, after its answer had been read ({answered} cycles)")
     if pause > steady_gap:
         failures.append(f"admission stopped {pause} cycles at the commit, against at most {steady_gap} "
                         "between two admissions before it")
@@ -1889,6 +1895,10 @@ async def commits_at_line_rate(dut):
             failures.append(f"epoch {commit['epoch']}, committed in cycles {commit['issued']} to "
                             f"{commit['drained']}: first admission of epoch bit {first.epoch} in cycle "
                             f"{first.ts_ingress + offset}")
+    for commit, (_, first) in zip(commits, switches):
+        if first.ts_ingress + offset > commit["answered"]:
+            failures.append(f"epoch {commit['epoch']}, answered in cycle {commit['answered']}: first admission of "
+                            f"epoch bit {first.epoch} in cycle {first.ts_ingress + offset}")
     if len(lengths) < 2 or not sessions:
         failures.append(f"egress lengths {lengths} and {sessions} frames with the mirror session of the new "
                         "parse entry, so the frames of some epochs went unchecked")
