@@ -427,12 +427,19 @@ async def budget_neighbour(dut, budget_gap, seed):
     rx, perr, _ = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
+    last_neighbour_eop = min(e.sources[port].eop_cycles[-1] for port in range(3))
+    beside = sum(1 for slot in e.monitor.slots
+                 if slot.port == 3 and slot.kind == P.SLOT_DROP and slot.cycle <= last_neighbour_eop)
     result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "budget_gap_cycles": budget_gap,
               "egress_per_lane": [len(sink.frames) for sink in e.sinks],
               "buffer_drops_per_port": [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)],
-              "budget_errors": perr[P.PERR_BUDGET],
+              "budget_errors": perr[P.PERR_BUDGET], "budget_frames_parsed_beside": beside,
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values}}
     failures = list(e.scoreboard.errors[:10])
+    if budget_gap and not beside:
+        failures.append(f"no budget frame of port 3 left the parser before cycle {last_neighbour_eop}, in which "
+                        f"ports 0 to 2 stopped, so no eight-step frame was measured beside one "
+                        f"({perr[P.PERR_BUDGET]} budget errors in all)")
     late = []
     for lane in range(3):
         if len(lanes[lane]) != count:
