@@ -1497,6 +1497,9 @@ async def latency_rewind_wait(dut):
     if result["rx_drops_other_ports"] or any(result["tx_drops"]) or result["parse_errors"]:
         failures.append(f"{result['rx_drops_other_ports']} good frames dropped at ports 1 to 3, egress drops "
                         f"{result['tx_drops']}, {result['parse_errors']} parse errors")
+    if not free:
+        failures.append(f"none of the {len(budgeted)} frames of port 0 of at most eight steps found its lane free, "
+                        "so the latency limit went unchecked on port 0")
     placed = result["probes_in_drain_beside_rewinds"]
     if placed is None or placed["frames"] < REWIND_ROUNDS:
         failures.append(f"only {placed and placed['frames']} of {kinds.count('probe')} probes were fetched beside "
