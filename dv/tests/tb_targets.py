@@ -924,6 +924,8 @@ async def latency_bank_wait(dut):
               "histogram": dict(sorted(histogram.items(), key=lambda item: int(item[0].split("-")[0])))}
     dut._log.info("latency with window fetches beside jumbo writes and reads: %s", result)
     record_result(f"latency_bank_wait_{result['stages']}_stages", result)
+    assert result["behind_stream_beside_jumbo_writes"], \
+        "no frame was fetched while its port wrote one jumbo and sent another, so the bank waits went unmeasured"
     assert_latency(latency_over("frames", [row["latency"] for row in rows], result["stages"]))
 
 
