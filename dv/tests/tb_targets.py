@@ -427,12 +427,19 @@ async def budget_neighbour(dut, budget_gap, seed):
     rx, perr, _ = await e.scoreboard.check_counters(e.lgs)
     e.scoreboard.check_sinks()
     lanes = {lane: [v for _, l, v in e.scoreboard.latency if l == lane] for lane in range(3)}
+    last_neighbour_eop = min(e.sources[port].eop_cycles[-1] for port in range(3))
+    beside = sum(1 for slot in e.monitor.slots
+                 if slot.port == 3 and slot.kind == P.SLOT_DROP and slot.cycle <= last_neighbour_eop)
     result = {"stages": e.params["NUM_STAGES"], "limit": LATENCY_LIMIT, "budget_gap_cycles": budget_gap,
               "egress_per_lane": [len(sink.frames) for sink in e.sinks],
               "buffer_drops_per_port": [rx[(port, RX_DROP_BUF_FULL)] for port in range(4)],
-              "budget_errors": perr[P.PERR_BUDGET],
+              "budget_errors": perr[P.PERR_BUDGET], "budget_frames_parsed_beside": beside,
               "lanes": {lane: latency_figures(values) for lane, values in lanes.items() if values}}
     failures = list(e.scoreboard.errors[:10])
+    if budget_gap and not beside:
+        failures.append(f"no budget frame of port 3 left the parser before cycle {last_neighbour_eop}, in which "
+                        f"ports 0 to 2 stopped, so no eight-step frame was measured beside one "
+                        f"({perr[P.PERR_BUDGET]} budget errors in all)")
     late = []
     for lane in range(3):
         if len(lanes[lane]) != count:
@@ -750,6 +757,7 @@ async def latency_commit(dut):
               "old_out_after_resume": old_out_after_resume, "frames_marked_queue_session": marked,
               "old_admitted_after_commit_write": during_copy,
               "last_old_admitted_after_commit_cycles": last_old + offset - commit_cycle,
+              "first_new_admitted_after_commit_cycles": first_new + offset - commit_cycle,
               "latency": latency_figures(latencies)}
     failures = list(e.scoreboard.errors[:10])
     if result["egress_frames"] != 4 * count or result["rx_drops"] or result["tx_drops"]:
@@ -760,6 +768,11 @@ async def latency_commit(dut):
                         f"the commit started, before the {COPY_CYCLES}-cycle copy of the stages could end")
     if pause <= 0:
         failures.append(f"an old-epoch frame was admitted {-pause} cycles after the first new-epoch frame")
+
+    # the commit answers after admission has moved on, so frames admitted later must be new-epoch
+    if first_new + offset - commit_cycle > answered:
+        failures.append(f"the first new-epoch frame was admitted {first_new + offset - commit_cycle} cycles after "
+                        f"the commit started, after its answer had been read ({answered} cycles)")
     if pause > steady_gap:
         failures.append(f"admission stopped {pause} cycles at the commit, against at most {steady_gap} "
                         "between two admissions before it")
@@ -911,6 +924,8 @@ async def latency_bank_wait(dut):
               "histogram": dict(sorted(histogram.items(), key=lambda item: int(item[0].split("-")[0])))}
     dut._log.info("latency with window fetches beside jumbo writes and reads: %s", result)
     record_result(f"latency_bank_wait_{result['stages']}_stages", result)
+    assert result["behind_stream_beside_jumbo_writes"], \
+        "no frame was fetched while its port wrote one jumbo and sent another, so the bank waits went unmeasured"
     assert_latency(latency_over("frames", [row["latency"] for row in rows], result["stages"]))
 
 
@@ -1484,6 +1499,9 @@ async def latency_rewind_wait(dut):
     if result["rx_drops_other_ports"] or any(result["tx_drops"]) or result["parse_errors"]:
         failures.append(f"{result['rx_drops_other_ports']} good frames dropped at ports 1 to 3, egress drops "
                         f"{result['tx_drops']}, {result['parse_errors']} parse errors")
+    if not free:
+        failures.append(f"none of the {len(budgeted)} frames of port 0 of at most eight steps found its lane free, "
+                        "so the latency limit went unchecked on port 0")
     placed = result["probes_in_drain_beside_rewinds"]
     if placed is None or placed["frames"] < REWIND_ROUNDS:
         failures.append(f"only {placed and placed['frames']} of {kinds.count('probe')} probes were fetched beside "
@@ -1736,6 +1754,13 @@ async def jumbo_mix_eight_step_latency(dut):
     e, templates = await bring_up_eight_steps(dut, 45, 400000)
     rng = random.Random(45)
     schedules = [jumbo_mix_schedule(rng, templates, JUMBO_MIX_FRAMES) for _ in range(4)]
+    config = e.model.config.parser(1)
+    for schedule in schedules:
+        for _, frame in schedule:
+            if len(frame) > 64:
+                result = parse(config, frame, 0)
+                assert (result.steps, result.perr) == (8, P.PERR_NONE), \
+                    f"{len(frame)}-byte frame takes {result.steps} steps, parse error {result.perr}"
     await feed_schedules(e, schedules)
     e.harness.extend(max(schedule[-1][0] for schedule in schedules) + 100000)
     rx, perr, tx = await settle(e)
@@ -1882,6 +1907,10 @@ async def commits_at_line_rate(dut):
             failures.append(f"epoch {commit['epoch']}, committed in cycles {commit['issued']} to "
                             f"{commit['drained']}: first admission of epoch bit {first.epoch} in cycle "
                             f"{first.ts_ingress + offset}")
+    for commit, (_, first) in zip(commits, switches):
+        if first.ts_ingress + offset > commit["answered"]:
+            failures.append(f"epoch {commit['epoch']}, answered in cycle {commit['answered']}: first admission of "
+                            f"epoch bit {first.epoch} in cycle {first.ts_ingress + offset}")
     if len(lengths) < 2 or not sessions:
         failures.append(f"egress lengths {lengths} and {sessions} frames with the mirror session of the new "
                         "parse entry, so the frames of some epochs went unchecked")
