@@ -142,6 +142,10 @@ export DETAIL_PLACEMENT_ARGS = $(if $(filter $(UNIT),$(WIDE_DISPLACEMENT_LEAVES)
 # RAM's hold time is 50 ps and its clock pins are reached about 100 ps after
 # the flops' at BC, so the buffer cap of the repair is raised there.
 HOLD_MARGIN_lgs_port_in = 15
+# The IPv4 checksum leaf missed hold by 0.1 ps at an output after routing,
+# because its launching flop is clocked 1.2 ps before the flop that the port
+# delays are taken from.
+HOLD_MARGIN_lgs_deparse_ipv4 = 5
 HOLD_CAP_LEAVES = lgs_port_in
 ifeq ($(LAYOUT),1)
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(UNIT)),0)
