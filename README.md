@@ -258,6 +258,13 @@ implementation manual, Measurements, Synthesis and Layout.
   coverage data before the final blocks run, because the final block of the
   separately verilated stage frees its model. The build stops if cocotb's
   code no longer has the expected order.
+- Some target cases check less than their stimulus allows. `tb_targets.latency`
+  compares hit and miss latencies of the exact table only, and no TCAM entry
+  hits in it. The sparse budget cases do not assert that the short frames of
+  the fourth port take three steps. `latency_rewind_wait` judges a lane as
+  held from the design's own egress timing, and
+  `jumbo_mix_eight_step_latency` requires only 10% of its frames to find
+  their lane idle (1,226 of 4,800 did).
 - Under the continue policy a frame is an ordinary packet for the stages, as
   the architecture states, so the top-level policy tests expect continued
   frames to update the state of their flow, and only dropped and punted
