@@ -73,21 +73,31 @@ proc model_reset_arcs { model } {
   return [lsort -unique $arcs]
 }
 
-# Loads of rst_ni inside the unit. The rst_ni pin of a child whose boundary
-# model has no reset arc is no load, because that child clears no flop.
+# Loads of rst_ni inside the unit, through the buffers of the port. The rst_ni
+# pin of a child whose boundary model has no reset arc is no load, because that
+# child clears no flop.
 proc reset_loads {} {
   global children models
   set loads 0
-  foreach pin [get_pins -quiet -of_objects [get_nets -quiet rst_ni]] {
-    if { [get_property $pin direction] ne "input" } {
-      continue
+  set nets [get_nets -quiet rst_ni]
+  while { [llength $nets] > 0 } {
+    set nets [lassign $nets net]
+    foreach pin [get_pins -quiet -of_objects $net] {
+      if { [get_property $pin direction] ne "input" } {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      set ref [get_property $cell ref_name]
+      if { [lsearch -exact $children $ref] >= 0 } {
+        if { [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] > 0 } {
+          incr loads
+        }
+      } elseif { [get_property [get_lib_cells -of_objects $cell] is_buffer] } {
+        lappend nets {*}[get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
+      } else {
+        incr loads
+      }
     }
-    set ref [get_property [get_cells -of_objects $pin] ref_name]
-    if { [lsearch -exact $children $ref] >= 0
-         && [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] == 0 } {
-      continue
-    }
-    incr loads
   }
   return $loads
 }
