@@ -32,21 +32,17 @@ leave a slew that placement never sees.
 Revisions
 ~~~~~~~~~
 
-``make synth`` has not run on the whole hierarchy of the current RTL. The whole
-hierarchy ran on 20e3bc9, and the context, finish, reorder, output and stage
-output units with their slices and parents up to ``lgs_top`` ran again on
-2e85880. The leaves changed by the latest latency, bank and checksum work ran
-again on their new RTL, each row naming its revision, with the earlier output
-minimum delay of 0 ps: the input port, the dispatcher, the parse TCAM's store
-and policy, the key leaf (its repair and timing session only, without boundary
-models), the checksum leaves of both ends, the lane entry builder and the
-egress lane. The dispatcher's row predates its rule of no admission in the
-first cycle after reset (e20fee2). ``lgs_parse_hit`` and ``lgs_parse_step``
-(which now read the frame's bank of the parse configuration), the parse TCAM,
-the parse engine, ``lgs_parse``, ``lgs_deparse`` and ``lgs_top`` were not run on
-the current RTL, so their rows, and the paths through them, are of the earlier
-RTL. With the synthesis given most of the machine's processor time, the whole
-hierarchy took 1 hour 58 minutes with four units side by side.
+``make synth`` ran on 3071de8, whose RTL is the current one, with the current
+constraint and the reset checks, for every unit except ``lgs_parse_hit``, the
+parse engine, ``lgs_parse`` and ``lgs_top`` (the rows naming 3071de8). The
+first timing session of the hit leaf, with both banks of the parse
+configuration (52,099 input bits), was still in its repair after 2 hours 35
+minutes and then failed, because the timing script had been rewritten on disk
+while the session read it. The engine, the parser and the top take the hit
+leaf's boundary model, so they were not run, and their rows are of 2e85880
+(the hit leaf's of 20e3bc9, with one bank). The units up to ``lgs_stage`` took
+2 hours 13 minutes with four units side by side, beside layouts and the CI
+run, and the key leaf 3 hours 14 minutes, most of it in its model sessions.
 
 Units
 ~~~~~
@@ -56,13 +52,15 @@ model.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 11 7 11 11 8 10
+   :widths: 28 10 6 9 9 9 9 7 9
 
    * - Unit
      - Cells
      - Macros
      - WC setup slack (ps)
      - BC hold slack (ps)
+     - WC recovery slack (ps)
+     - BC removal slack (ps)
      - Through
      - Revision
    * - ``lgs_port_in``
@@ -70,433 +68,557 @@ model.
      - 8
      - 484.2
      - 12.5
+     - 1253.0
+     - 63.4
      - 0
-     - a4d1520
+     - 3071de8
    * - ``lgs_ctrl_host``
      - 26,766
      - 0
      - 624.0
-     - 34.3
+     - 17.1
+     - 1179.2
+     - 97.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_ctrl_engine``
      - 29,323
      - 0
      - 778.2
-     - 34.7
+     - 17.1
+     - 1179.0
+     - 97.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_ctrl``
      - 56,089
      - 0
      - 667.3
-     - 65.8
+     - 48.4
+     - 1152.2
+     - 110.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_cfg``
      - 21,469
      - 0
      - 810.2
-     - 45.7
+     - 17.1
+     - 1132.7
+     - 117.3
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_emit``
      - 38,280
      - 0
      - 718.9
-     - 68.7
+     - 18.7
+     - unused
+     - unused
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_build``
      - 11,986
      - 0
      - 277.5
-     - 33.1
+     - 17.1
+     - 1215.2
+     - 80.1
      - 0
-     - 98fbf9c
+     - 3071de8
    * - ``lgs_deparse_ipv4``
      - 8,433
      - 0
      - 330.4
-     - 37.2
+     - 9.4
+     - 1255.9
+     - 60.5
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_deparse_ipsum``
      - 24,642
      - 0
      - 740.3
-     - 33.1
+     - 17.1
+     - 1323.6
+     - 45.3
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_deparse_l4``
      - 12,350
      - 0
      - 570.5
-     - 36.7
+     - 17.1
+     - 1256.6
+     - 60.2
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_deparse_region``
      - 10,381
      - 0
      - 346.0
-     - 37.9
+     - 17.1
+     - 1251.0
+     - 62.5
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_deparse_csum``
      - 14,900
      - 0
      - 490.9
-     - 33.1
+     - 17.1
+     - 1296.9
+     - 59.2
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_gap``
      - 17,170
      - 0
      - 557.4
-     - 33.1
+     - 17.1
+     - 1291.6
+     - 61.8
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_pack_low``
      - 45,655
      - 0
      - 783.8
-     - 53.1
+     - 17.1
+     - 1325.7
+     - 44.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_pack_high``
      - 21,852
      - 0
      - 801.6
-     - 53.1
+     - 17.1
+     - 1325.7
+     - 44.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_beat``
      - 19,007
      - 0
      - 566.5
-     - 50.8
+     - 19.0
+     - unused
+     - unused
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_deparse_lane`` (43,473 of its own)
      - 62,480
      - 40
      - 139.8
-     - 21.2
+     - 17.1
+     - 1210.8
+     - 79.9
      - 0
-     - 8d99518
+     - 3071de8
    * - ``lgs_deparse``
-     - 485,213
+     - 514,681
      - 160
-     - 229.6
-     - 60.6
+     - 202.0
+     - 47.1
+     - 1072.0
+     - 74.4
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_ctx_ctrl``
      - 1,001
      - 0
      - 915.8
-     - 35.0
+     - 17.6
+     - 1217.4
+     - 78.9
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_ctx_window``
      - 3,447
      - 0
      - 1027.3
-     - 51.1
+     - 19.4
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_ctx_phv``
      - 1,149
      - 0
      - 1116.9
-     - 53.8
+     - 19.2
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_ctx`` (124 of its own)
      - 24,105
      - 0
      - 887.6
-     - 73.3
+     - 47.7
+     - 1192.5
+     - 91.0
      - 0
-     - 2e85880
-   * - ``lgs_parse_key`` (both banks, no boundary model)
+     - 3071de8
+   * - ``lgs_parse_key`` (both banks)
      - 56,537
      - 0
      - 49.7
-     - 53.1
-     - 
-     - c44ac5a
+     - 17.1
+     - 1209.3
+     - 80.8
+     - 0
+     - 3071de8
    * - ``lgs_parse_hit``
      - 44,250
      - 0
      - 643.2
      - 53.1
+     - not run
+     - not run
      - 0
      - 20e3bc9
    * - ``lgs_parse_step``
-     - 6,843
+     - 6,924
      - 0
-     - 107.2
-     - 47.3
+     - 182.8
+     - 17.1
+     - 1180.0
+     - 97.2
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_window``
      - 33,455
      - 0
      - 885.6
-     - 67.1
+     - 17.1
+     - 1179.0
+     - 97.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_run``
      - 18,410
      - 0
      - 631.7
-     - 33.1
+     - 17.1
+     - 1177.6
+     - 95.8
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_finish_offer``
      - 315
      - 0
      - 764.2
-     - 33.2
+     - 17.0
+     - 1242.6
+     - 63.5
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_finish_slice``
      - 632
      - 0
      - 994.5
-     - 65.7
+     - 19.3
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_reorder_slice``
      - 1,584
      - 2
      - 947.7
      - 30.0
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_arbiter_meta``
      - 1,330
      - 0
      - 977.4
-     - 65.1
+     - 17.1
+     - 1209.3
+     - 80.2
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_arbiter_slice``
      - 882
      - 0
      - 993.7
-     - 67.1
+     - 17.1
+     - 1217.1
+     - 77.5
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_extract``
      - 35,476
      - 0
      - 67.3
-     - 33.1
+     - 17.1
+     - 1217.6
+     - 78.9
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_place``
      - 42,995
      - 0
      - 566.5
-     - 53.1
+     - 17.1
+     - 1176.2
+     - 98.4
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_finish`` (0 of its own)
      - 35,075
      - 0
      - 736.0
-     - 91.1
+     - 48.0
+     - 1217.7
+     - 75.6
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_engine`` (eight contexts)
      - 458,873
      - 0
      - 192.9
      - 80.3
+     - not run
+     - not run
      - 0
      - 2e85880
    * - ``lgs_parse_store`` (shadow and two banks)
      - 53,837
      - 0
      - 805.6
-     - 35.8
+     - 17.6
+     - 1140.9
+     - 115.4
      - 0
-     - c44ac5a
+     - 3071de8
    * - ``lgs_parse_policy`` (shadow and two banks)
      - 20,822
      - 0
      - 753.7
-     - 35.8
+     - 17.1
+     - 1177.1
+     - 98.3
      - 0
-     - c44ac5a
+     - 3071de8
    * - ``lgs_parse_tcam`` (eight stores and the policy)
-     - 289,062
+     - 451,520
      - 0
-     - 739.4
-     - 98.4
+     - 728.8
+     - 48.4
+     - 1078.6
+     - 128.6
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_dispatch``
      - 4,421
      - 0
      - 186.1
-     - 38.2
+     - 17.1
+     - 1217.6
+     - 78.8
      - 0
-     - 5501f59
+     - 3071de8
    * - ``lgs_parse_fetch``
      - 27,892
      - 0
      - 377.1
-     - 33.1
+     - 28.1
+     - 1216.0
+     - 79.8
      - 2,052
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_order``
      - 4,792
      - 0
      - 477.3
-     - 35.9
+     - 17.1
+     - 1206.4
+     - 80.6
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_parse_reorder`` (1 of its own)
      - 47,521
      - 60
      - 836.6
      - 60.6
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_arbiter`` (1 of its own)
      - 26,027
      - 0
      - 883.2
-     - 77.7
+     - 48.4
+     - 1119.1
+     - 107.8
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_parse_region``
      - 10,231
      - 0
      - 383.9
-     - 50.7
+     - 17.1
+     - 1251.0
+     - 62.5
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_parse_csum`` (80,100 of its own)
      - 100,562
      - 0
      - 609.1
-     - 33.1
+     - 28.1
+     - 1146.1
+     - 106.1
      - 0
-     - 5f045c2
+     - 3071de8
    * - ``lgs_parse``
      - 4,257,336
      - 240
      - 218.4
      - 38.5
+     - not run
+     - not run
      - 0
      - 2e85880
    * - ``lgs_xbar_slice``
      - 28,104
      - 0
      - 467.3
-     - 49.4
+     - 18.7
+     - 1215.9
+     - 78.1
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_xbar_crc``
      - 7,171
      - 0
      - 868.3
-     - 68.7
+     - 18.7
+     - unused
+     - unused
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_xbar_hash`` (4,594 of its own)
      - 243,768
      - 0
      - 400.8
-     - 33.1
+     - 17.1
+     - 1154.9
+     - 98.6
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_exact`` (depth 1,024)
      - 135,866
      - 192
      - 294.6
-     - 30.9
+     - 17.1
+     - 1176.2
+     - 98.3
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_tcam`` (128 entries)
      - 96,931
      - 0
      - 667.6
-     - 35.1
+     - 17.1
+     - 1140.7
+     - 115.5
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_action_group`` (four slots)
      - 36,869
      - 0
      - 678.4
-     - 33.1
+     - 18.7
+     - 1291.6
+     - 61.6
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_action_copy``
      - 45,446
      - 76
      - 149.0
-     - 33.1
+     - 17.1
+     - 1254.3
+     - 78.4
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_action_mem`` (36,365 of its own)
      - 172,703
      - 228
      - 304.4
-     - 33.1
+     - 17.1
+     - 1133.6
+     - 116.2
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_action`` (162,338 of its own)
      - 629,993
      - 228
      - 217.7
-     - 33.1
+     - 17.1
+     - 1074.3
+     - 97.2
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_salu`` (depth 4,096)
      - 32,819
      - 64
      - 451.7
-     - 33.1
+     - 17.1
+     - 1179.0
+     - 97.8
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_cntmtr``
      - 41,721
      - 44
      - 189.4
-     - 26.7
+     - 15.6
+     - 1179.0
+     - 97.8
      - 0
-     - 20e3bc9
+     - 3071de8
    * - ``lgs_stage_out_slice``
      - 5,937
      - 0
      - 844.8
-     - 68.7
+     - 18.7
+     - unused
+     - unused
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_stage_out`` (768 of its own)
      - 24,516
      - 0
      - 811.7
-     - 53.1
+     - 17.1
+     - 1217.6
+     - 78.3
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_stage`` (12,672 of its own)
      - 1,251,105
      - 670
      - 371.0
-     - 24.2
+     - 17.1
+     - 1043.4
+     - 101.1
      - 0
-     - 2e85880
+     - 3071de8
    * - ``lgs_top`` (eight stages)
      - 14,851,333
      - 5,792
      - 335.5
      - 33.1
+     - not run
+     - not run
      - 0
      - 2e85880
 
@@ -603,8 +725,9 @@ copy, and 9,088 output bits), and ``lgs_parse_policy`` grows from 11,580 to
 of both banks, 20,736 and 51,968 bits of them. The key leaf selects the bank
 before the compare, and synthesis merges that select into the compare gates
 behind the lookahead. It grows from 47,447 to 56,537 cells, and its WC setup
-slack falls from +108.3 to +49.7 ps (BC hold +53.1 ps, before its boundary
-models). The hit leaf has not been timed with the second bank.
+slack falls from +108.3 to +49.7 ps (BC hold +17.1 ps with the current
+constraint). The hit leaf has not been timed with the second bank (see
+Revisions).
 
 The area goals of the architecture were missed after two attempts. The best
 figures came from an earlier RTL: ``lgs_action`` 630,173 cells against 500,000,
@@ -639,15 +762,17 @@ its boundary model lacks either arc. The summary line of each unit gives the
 worst recovery slack at WC and BC and the worst removal slack at BC and WC, or
 ``reset unused``, and ``reset.rpt`` holds the worst path of each check.
 
-These reset checks have run on the control hierarchy, ``lgs_port_in``, the
-whole deparser hierarchy, the parser's context leaves and ``lgs_parse_step``,
-``lgs_parse_finish_offer`` and ``_finish_slice``, on 92b4d4f (RTL of those units
-before the latest latency and checksum changes, and the earlier minimum output
-delay of 0 ps). The slack was positive everywhere: recovery at least
-+1,072.0 ps (WC, ``lgs_deparse``) and removal at least +44.5 ps (BC,
-``lgs_deparse_pack_low`` and ``_pack_high``, where removal is now the worst hold
-check). The rest of the parser, the stage hierarchy and ``lgs_top`` have not
-been run with them, so the release from the stage flops to every unit is not
+A child whose boundary model has no reset arc clears no flop, so its
+``rst_ni`` pin is not counted as a load of the parent (``lgs_parse_reorder``,
+whose slices hold only RAM macros and unreset flops, reports its reset as
+unused).
+
+These reset checks ran on 3071de8 on every unit except ``lgs_parse_hit``, the
+parse engine, ``lgs_parse`` and ``lgs_top`` (see Revisions), with positive
+slack everywhere: recovery at least +1,043.4 ps (WC, ``lgs_stage``) and removal
+at least +44.5 ps (BC, ``lgs_deparse_pack_low`` and ``_pack_high``). The
+release inside the hit leaf, through the engine and the parser, and from the
+stage flops of ``lgs_top`` to the ``rst_ni`` pin of every unit is therefore not
 yet timed.
 
 Layout
@@ -708,10 +833,10 @@ perimeter than 40% leaves them. Pins go on M4 and M5, and on the leaves with
 the most pins also on M6 and M7 (``lgs_xbar_slice``, ``lgs_parse_ctx_window``,
 ``_ctx_phv``, ``lgs_parse_fetch``, ``lgs_parse_place``,
 ``lgs_parse_finish_slice``, ``_reorder_slice``, ``_arbiter_meta``,
-``_arbiter_slice``, ``lgs_deparse_build``, ``_csum``, ``_ipsum``, ``_pack_low``,
-``_pack_high``, ``_beat`` and ``lgs_stage_out_slice``), which holds 1.75 times as
-many pins on the same perimeter. The utilization is lowered to 30% for
-``lgs_deparse_pack_low`` and ``_pack_high``, 25% for ``lgs_deparse_ipv4`` and
+``_arbiter_slice``, ``lgs_deparse_build``, ``_csum``, ``_ipsum``, ``_ipv4``,
+``_pack_low``, ``_pack_high``, ``_beat`` and ``lgs_stage_out_slice``), which
+holds 1.75 times as many pins on the same perimeter. The utilization is lowered
+to 30% for ``lgs_deparse_pack_low`` and ``_pack_high``, 25% for
 ``lgs_xbar_slice`` and 16% for ``lgs_deparse_build``, each from the perimeter
 that pin placement asked for at 40%. It is raised to 60% for ``lgs_port_in``,
 which is mostly RAM macros.
@@ -722,7 +847,10 @@ beyond the default distance of about 27 um. The hold repair of ``lgs_port_in``
 takes a 15 ps margin and may insert buffers up to 40% of the instances
 (``syn/hold_repair.tcl``), because the clock pins of its RAMs are reached about
 100 ps after its flops at BC against a RAM hold time of 50 ps. With no margin
-the routed result missed hold by 7.1 ps.
+the routed result missed hold by 7.1 ps. The hold repair of
+``lgs_deparse_ipv4`` takes a 5 ps margin, because its routed result missed
+hold by 0.1 ps at an output whose flop is clocked 1.2 ps before the flop that
+the port delays are taken from.
 
 The detailed router keeps every worker of one checkerboard colour in memory
 until the colour ends, so its memory grows with the die area. ``lgs_port_in``,
@@ -733,26 +861,25 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Five leaves were laid out with the current minimum delays (the first five rows
-of the table, on a616420, whose RTL of those leaves is the current one), and
-all five met every target and passed the reset check. Their worst hold path is
-now an output, at +2.2 to +8.9 ps, against +20 to +57 ps with the earlier
-output minimum of 0 ps, and none needed hold buffers. ``lgs_parse_place`` was
-stopped at the start of detailed routing (52,885 cells, a router beyond the
-memory left beside the other runs). ``lgs_parse_window`` (18,438 port bits,
-about 1,020 um of perimeter with pins on M4 to M7, so it needs a cut into
-slices) and ``lgs_action_copy`` were not started.
+Twenty-three leaves were run with the current minimum delays, the first six
+rows of the table on a616420 and the next 17 on 3071de8, whose RTL of every
+leaf is the current one. Nineteen of them met every target: the leaves changed
+by the latest work ``lgs_parse_dispatch``, ``_step``, ``_region``,
+``lgs_deparse_region``, ``_l4`` and ``_ipv4``, and thirteen leaves re-run under
+the current constraint. Their worst hold path is an output, at +1.0 to +13.0
+ps. Every netlist but that of ``lgs_parse_reorder_slice`` passed the reset
+check. ``lgs_port_in`` was killed for memory, ``lgs_parse_policy``,
+``lgs_deparse_build`` and ``lgs_parse_place`` were stopped for memory, and
+``lgs_parse_window`` (18,438 port bits, about 1,020 um of perimeter with pins on
+M4 to M7, so it needs a cut into slices) and ``lgs_action_copy`` were not
+started.
 
 Every other row ran with the earlier output minimum of 0 ps, so its hold at
-the outputs is not checked against the current constraint. The leaves changed
-by the latest work (``lgs_port_in``, ``lgs_parse_dispatch``, ``_step``,
-``_store``, ``_policy``, ``_key``, ``_hit``, ``_csum``, ``_region``,
-``lgs_deparse_build``, ``_ipsum``, ``_ipv4``, ``_l4`` and ``_region``) have not been
+the outputs is not checked against the current constraint. Of the leaves
+changed by the latest work, ``lgs_port_in``, ``lgs_parse_store``, ``_policy``,
+``_key``, ``_hit``, ``_csum``, ``lgs_deparse_build`` and ``_ipsum`` have not been
 laid out on the current RTL. ``make pnr`` has therefore not passed on the
-current RTL, and release 1.0 is not declared. Under the earlier constraint,
-thirty-two of the 46 leaves had met every target, nine of them on RTL that has
-since changed, and the netlists of thirty of them had left reset with known
-outputs in Icarus.
+current RTL, and release 1.0 is not declared.
 
 In those earlier runs ``lgs_xbar_crc``, ``lgs_tcam``, ``lgs_deparse_region`` and
 ``lgs_deparse_ipv4`` were laid out on revision 51674c0, whose RTL of these
@@ -854,6 +981,176 @@ times count from there, as does the stage output slice's.
      - 
      - stopped at the start of detailed routing for memory (52,885 cells after
        global routing, +177.4 ps setup and +2.1 ps hold estimated there)
+   * - ``lgs_parse_dispatch``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 5,686
+     - 640
+     - 0.46
+     - +126.4 / 0
+     - +7.1
+     - 0
+     - 5,891 of 5,891
+     - met, 805 s and 2.26 GB; reset check passed
+   * - ``lgs_parse_step``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 9,207
+     - 1,029
+     - 0.47
+     - +50.2 / 0
+     - +1.0
+     - 0
+     - 9,342 of 9,342
+     - met, 1,376 s and 3.14 GB; reset check passed
+   * - ``lgs_parse_region``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 13,049
+     - 1,529
+     - 0.46
+     - +102.0 / 0
+     - +5.0
+     - 0
+     - 14,730 of 14,730
+     - met, 1,599 s and 4.21 GB; reset check passed
+   * - ``lgs_deparse_region``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 13,152
+     - 1,515
+     - 0.46
+     - +125.8 / 0
+     - +2.6
+     - 0
+     - 14,822 of 14,822
+     - met, 1,599 s and 4.17 GB; reset check passed
+   * - ``lgs_deparse_l4``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 14,244
+     - 1,521
+     - 0.44
+     - +364.0 / 0
+     - +10.0
+     - 0
+     - 15,647 of 15,647
+     - met, 3,406 s and 4.62 GB; reset check passed
+   * - ``lgs_deparse_ipv4``
+     - full size, pins on M4 to M7, hold margin 5 ps, 3071de8, minimum delays +50 / -50 ps
+     - 11,814
+     - 1,346
+     - 0.48
+     - +88.9 / 0
+     - +6.7
+     - 0
+     - 14,048 of 14,048
+     - met, 2,216 s and 3.90 GB; reset check passed. The first run, with no hold margin, missed hold by 0.1 ps at ``patch_o[6]``, whose flop is clocked 1.2 ps before the flop that the port delays are taken from (+82.5 ps WC, 2,974 s and 7.11 GB); at 25% utilization with pins on M4 and M5 pin placement had failed (2,943 pins against 2,804 positions)
+   * - ``lgs_parse_finish_offer``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 532
+     - 58
+     - 0.49
+     - +624.8 / 0
+     - +7.8
+     - 0
+     - 541 of 541
+     - met, 256 s and 1.17 GB; reset check passed
+   * - ``lgs_parse_ctx_ctrl``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 1,724
+     - 199
+     - 0.52
+     - +905.6 / 0
+     - +6.2
+     - 0
+     - 1,737 of 1,737
+     - met, 373 s and 1.34 GB; reset check passed
+   * - ``lgs_parse_finish_slice``
+     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     - 1,319
+     - 134
+     - 0.62
+     - +851.9 / 0
+     - +9.2
+     - 0
+     - 1,765 of 1,765
+     - met, 401 s and 1.28 GB; reset check passed (69 bits against the RTL)
+   * - ``lgs_parse_arbiter_meta``
+     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     - 2,779
+     - 288
+     - 0.60
+     - +675.4 / 0
+     - +3.9
+     - 0
+     - 3,489 of 3,489
+     - met, 667 s and 3.66 GB; reset check passed
+   * - ``lgs_parse_arbiter_slice``
+     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     - 1,852
+     - 183
+     - 0.62
+     - +628.6 / 0
+     - +3.6
+     - 0
+     - 2,357 of 2,357
+     - met, 639 s and 3.29 GB; reset check passed
+   * - ``lgs_parse_order``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     - 6,064
+     - 785
+     - 0.45
+     - +423.8 / 0
+     - +5.3
+     - 0
+     - 5,986 of 5,986
+     - met, 1,050 s and 3.66 GB; reset check passed
+   * - ``lgs_parse_reorder_slice``
+     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     - 3,135
+     - 978
+     - 0.45
+     - +620.0 / 0
+     - +13.0
+     - 0
+     - 3,913 of 3,913
+     - met, 619 s and 4.51 GB; the reset check fails (see Gate-level checks)
+   * - ``lgs_stage_out_slice``
+     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     - 7,335
+     - 916
+     - 0.46
+     - +530.7 / 0
+     - +7.2
+     - 0
+     - 7,996 of 7,996
+     - met, 1,593 s and 2.85 GB; reset check passed (896 bits against the RTL)
+   * - ``lgs_port_in``
+     - full size, 60% utilization, 3071de8, minimum delays +50 / -50 ps
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - killed by the kernel's out-of-memory killer in the first pass of detailed routing at 8.0 GB after 5,808 s, with three router threads beside two other layouts and the synthesis
+   * - ``lgs_parse_policy``
+     - full size, 3071de8, minimum delays +50 / -50 ps
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - stopped by hand at 60% of the first pass of detailed routing (5.6 GB) to leave memory to the input port's run
+   * - ``lgs_deparse_build``
+     - full size, 16% utilization, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - stopped by hand at the start of detailed routing to leave memory to the CI run
    * - ``lgs_xbar_crc``
      - full size
      - 8,193
@@ -1746,6 +2043,14 @@ compares the counts exactly.
 
 CI run time
 ~~~~~~~~~~~
+
+On two cores ``.ci/run`` passed all seven targets on a clean clone of 0d7feec
+in 4,698 s with a peak of 9,484 MB, run with ``CI_JOBS=2`` and restricted to
+two of the machine's eight cores while layouts and synthesis used the other
+six (``test-units`` 4,239 s, ``test-top`` 1,790 s, ``mutants`` 1,621 s,
+``lint`` 1,956 s, ``elab`` 1,921 s, ``formal`` 1,121 s, ``coverage`` 3 s, wall
+times, side by side). The commits after 0d7feec change documents and the
+synthesis and layout set-up only.
 
 ``.ci/run`` was last measured on eight cores with an empty HOME, on a clean
 clone of 745009d, whose tree differs from a8b4f54 in the README and in the

@@ -176,20 +176,30 @@ implementation manual, Measurements, Synthesis and Layout.
 | Clock, `lgs_top` at eight stages, before placement | 1,667 ps (600 MHz) | +335.5 ps WC setup, +33.1 ps BC hold | `make synth`, 2e85880 |
 | Area, `lgs_top` at eight stages | | 14,851,333 cells, 5,792 macros | `make synth`, 2e85880 |
 | Coverage | 90% of lines and branches, every cover point | lines 98.8% (1,370 of 1,387 points), branches 99.4% (1,728 of 1,738), 88 of 88 cover points | `make coverage`, 745009d |
+| CI time, two cores | at most 90 minutes | 4,698 s (78 minutes), 9,484 MB peak, seven of seven targets passed; test-units 4,239 s, test-top 1,790 s, mutants 1,621 s | `.ci/run` (`CI_JOBS=2`, restricted to two cores beside other runs), 0d7feec |
 | CI time, eight cores | half an hour | 2,173 s (36 minutes), 9,097 s of processor time, 13.8 GB peak, six of seven targets passed (the M26 miter of `make mutants` failed, and `make mutants` alone passed after its fix) | `.ci/run`, 745009d |
 
 ## Known issues
 
-- Release 1.0 is not declared, because `make pnr` has not passed. Five leaves
-  met every target with the current minimum port delays (+50 ps on inputs,
-  -50 ps on outputs), and 27 more met it under the earlier output minimum of
-  0 ps. See the implementation manual, Layout, for the rest.
+- Release 1.0 is not declared, because `make pnr` has not passed. Nineteen
+  leaves met every target with the current minimum port delays (+50 ps on
+  inputs, -50 ps on outputs) and 13 more met it only under the earlier output
+  minimum of 0 ps. Of the leaves whose RTL the latest work changed,
+  `lgs_port_in` (killed for memory), `lgs_parse_policy` and `lgs_deparse_build`
+  (stopped for memory), `lgs_parse_store`, `_key`, `_hit`, `_csum` and
+  `lgs_deparse_ipsum` have not been laid out on the current RTL. See the
+  implementation manual, Layout.
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
   had one attempt, `lgs_parse_place` was stopped for memory, and
-  `lgs_parse_key`, `_hit`, `_window`, `_store`, `_csum`, `lgs_action_copy` and
-  `lgs_deparse_pack_low` have had none on this RTL. See the implementation
-  manual, Layout.
+  `lgs_parse_window`, `lgs_action_copy` and `lgs_deparse_pack_low` have had
+  none on this RTL. See the implementation manual, Layout.
+- `make synth` has not run `lgs_parse_hit` with both banks of the parse
+  configuration to its end (its repair alone took over 2.5 hours), and so not
+  the parse engine, `lgs_parse` or `lgs_top` on the current RTL. The reset
+  release is timed inside every other unit, and not from the stage flops of
+  `lgs_top` to the units. See the implementation manual, Reset tree and its
+  timing.
 - The gate-level reset check fails on `lgs_parse_reorder_slice`, whose RAM
   read data is qualified by a sibling leaf's valid, and has not run on a
   laid-out netlist of `lgs_deparse_beat`. The top-level gate-level check took
@@ -232,7 +242,8 @@ implementation manual, Measurements, Synthesis and Layout.
   shares that change at a commit are checked only in the parser testbench.
 - The second bank of the parse configuration (design review DR17 and DR22)
   takes `lgs_parse_store` to 53,837 cells and the key leaf's WC setup slack to
-  +49.7 ps, and the hit leaf has not been timed with it. See the
+  +49.7 ps (+17.1 ps BC hold, current constraint), and the hit leaf has not
+  been timed with it. See the
   implementation manual, Synthesis (Size).
 - A port of frames of 16 steps or more is held by its context and step shares
   alone, and the reset share leaves little margin at 32 steps. Such frames
