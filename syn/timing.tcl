@@ -4,6 +4,27 @@ set children $::env(UNIT_CHILDREN)
 set timed_netlist [file join $::env(RESULTS_DIR) 1_3_timed.v]
 set partial [file join $::env(REPORTS_DIR) timing_partial.txt]
 
+# input pins that rst_ni reaches through buffers
+proc reset_sinks {} {
+  set sinks {}
+  set nets [get_nets -quiet rst_ni]
+  while { [llength $nets] > 0 } {
+    set nets [lassign $nets net]
+    foreach pin [get_pins -quiet -of_objects $net] {
+      if { [get_property $pin direction] ne "input" } {
+        continue
+      }
+      set cell [get_cells -of_objects $pin]
+      if { [get_property [get_lib_cells -of_objects $cell] is_buffer] } {
+        lappend nets {*}[get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
+      } else {
+        lappend sinks $pin
+      }
+    }
+  }
+  return $sinks
+}
+
 # Recovery and removal are timed on every clear pin. Below lgs_top each unit
 # takes rst_ni from a stage flop of lgs_top with the input delay of data, and
 # its boundary model keeps the reset checks as setup and hold arcs of rst_ni.
@@ -20,22 +41,11 @@ proc constrain_reset { design } {
   # at its release the stage flops and the second synchronizer flop hold zero
   # and the first synchronizer flop resolves in the second.
   set clears {}
-  set nets [get_nets rst_ni]
-  while { [llength $nets] > 0 } {
-    set nets [lassign $nets net]
-    foreach pin [get_pins -quiet -of_objects $net] {
-      if { [get_property $pin direction] ne "input" } {
-        continue
-      }
-      set cell [get_cells -of_objects $pin]
-      if { [get_property [get_lib_cells -of_objects $cell] is_buffer] } {
-        lappend nets {*}[get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
-      } elseif { [get_property $pin lib_pin_name] in {RESETN SETN} } {
-        lappend clears $pin
-      } else {
-        error "rst_ni of $design reaches [get_full_name $pin], which is no clear pin"
-      }
+  foreach pin [reset_sinks] {
+    if { [get_property $pin lib_pin_name] ni {RESETN SETN} } {
+      error "rst_ni of $design reaches [get_full_name $pin], which is no clear pin"
     }
+    lappend clears $pin
   }
   set_false_path -from $port -to $clears
   return [llength $clears]
@@ -73,31 +83,18 @@ proc model_reset_arcs { model } {
   return [lsort -unique $arcs]
 }
 
-# Loads of rst_ni inside the unit, through the buffers of the port. The rst_ni
-# pin of a child whose boundary model has no reset arc is no load, because that
-# child clears no flop.
+# Loads of rst_ni inside the unit. The rst_ni pin of a child whose boundary
+# model has no reset arc is no load, because that child clears no flop.
 proc reset_loads {} {
   global children models
   set loads 0
-  set nets [get_nets -quiet rst_ni]
-  while { [llength $nets] > 0 } {
-    set nets [lassign $nets net]
-    foreach pin [get_pins -quiet -of_objects $net] {
-      if { [get_property $pin direction] ne "input" } {
-        continue
-      }
-      set cell [get_cells -of_objects $pin]
-      set ref [get_property $cell ref_name]
-      if { [lsearch -exact $children $ref] >= 0 } {
-        if { [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] > 0 } {
-          incr loads
-        }
-      } elseif { [get_property [get_lib_cells -of_objects $cell] is_buffer] } {
-        lappend nets {*}[get_nets -of_objects [get_pins -of_objects $cell -filter "direction == output"]]
-      } else {
-        incr loads
-      }
+  foreach pin [reset_sinks] {
+    set ref [get_property [get_cells -of_objects $pin] ref_name]
+    if { [lsearch -exact $children $ref] >= 0
+         && [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] == 0 } {
+      continue
     }
+    incr loads
   }
   return $loads
 }
