@@ -88,11 +88,16 @@ proc model_reset_arcs { model } {
 proc reset_loads {} {
   global children models
   set loads 0
+  array set clears {}
   foreach pin [reset_sinks] {
     set ref [get_property [get_cells -of_objects $pin] ref_name]
-    if { [lsearch -exact $children $ref] >= 0
-         && [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]] == 0 } {
-      continue
+    if { [lsearch -exact $children $ref] >= 0 } {
+      if { ![info exists clears($ref)] } {
+        set clears($ref) [llength [model_reset_arcs [file join $models ${ref}_WC.lib]]]
+      }
+      if { $clears($ref) == 0 } {
+        continue
+      }
     }
     incr loads
   }
