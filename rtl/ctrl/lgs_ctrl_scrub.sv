@@ -20,6 +20,10 @@ module lgs_ctrl_scrub
     input  logic          ctrl_req_ready_i
 );
 
+  // one control or scrub slot per turn of the four-port release round-robin
+  localparam int unsigned SlotSpacing = NumPorts + 1;
+  localparam int unsigned GapW = $clog2(SlotSpacing);
+
   logic [ScrubIntervalW-1:0] count_q;
   logic expire;
   logic pending_q;
@@ -27,6 +31,8 @@ module lgs_ctrl_scrub
   logic out_valid_q;
   lgs_ctrl_req_t out_q;
   logic out_free;
+  logic accept;
+  logic [GapW-1:0] gap_q;
   logic take_scrub;
   lgs_ctrl_req_t scrub_req;
 
@@ -55,7 +61,8 @@ module lgs_ctrl_scrub
   end
 
   // output slot register, command requests first
-  assign out_free = !out_valid_q || ctrl_req_ready_i;
+  assign accept = out_valid_q && ctrl_req_ready_i;
+  assign out_free = !out_valid_q && gap_q == '0;
   assign cmd_ready_o = out_free;
   assign take_scrub = out_free && !cmd_valid_i && pending_q;
 
@@ -66,11 +73,25 @@ module lgs_ctrl_scrub
     scrub_req.index = 16'(index_q);
   end
 
+  // The register stays empty in the accept cycle and the gap and loads in the last cycle of
+  // the spacing, so a command that arrives during the gap still goes ahead of a waiting scrub.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= '0;
+    end else if (accept) begin
+      gap_q <= GapW'(SlotSpacing - 2);
+    end else if (gap_q != '0) begin
+      gap_q <= gap_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_q <= '0;
       index_q <= '0;
+    end else if (accept) begin
+      out_valid_q <= 1'b0;
     end else if (out_free) begin
       out_valid_q <= cmd_valid_i || pending_q;
       if (cmd_valid_i) begin
@@ -90,6 +111,7 @@ module lgs_ctrl_scrub
                          (ctrl_req_o), clk_i, !rst_ni)
   `LGS_ASSERT(CmdHeld_A, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_req_i), clk_i,
               !rst_ni)
+  `LGS_ASSERT(SlotSpacing_A, accept |=> !ctrl_req_valid_o [* SlotSpacing - 1], clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(CmdNotScrub_A, cmd_valid_i && cmd_req_i.scrub, clk_i, !rst_ni)
 
 endmodule

@@ -95,6 +95,10 @@ NUM_COUNTERS = 1024
 NUM_METERS = 512
 SCRUB_WRAP = 16384
 
+# cycles from one accepted control or scrub request to the next presented one
+NUM_PORTS = 4
+SLOT_SPACING = NUM_PORTS + 1
+
 OKAY = AxiResp.OKAY
 SLVERR = AxiResp.SLVERR
 DECERR = AxiResp.DECERR
@@ -266,6 +270,9 @@ class Env:
         self.admit_queue = []
         self.in_reset = True
         self.rsp_present = False
+        self.last_accept = None
+        self.presenting = False
+        self.waiting = (0, 0)
         logging.getLogger("cocotb.lgs_ctrl_tb").setLevel(logging.WARNING)
 
     def clear_logs(self):
@@ -273,6 +280,8 @@ class Env:
         self.commits = []
         self.ctrl_reqs = []
         self.scrubs = []
+        self.presented = []
+        self.spacing_errors = []
         self.tbl_reqs = []
         self.busy_log = []
         self.w_handshakes = []
@@ -358,6 +367,9 @@ class Env:
                 d.tbl_rsp.value = 0
                 d.ctrl_req_ready.value = 0
                 d.tbl_req_ready.value = 0
+                self.last_accept = None
+                self.presenting = False
+                self.waiting = (0, 0)
                 await ReadOnly()
                 continue
 
@@ -432,6 +444,8 @@ class Env:
                 if length:
                     self.busy_until = c + length
 
+            self._check_spacing(c, ready)
+
             if int(d.ctrl_req_valid.value) and ready:
                 req = CTRL_REQ.unpack(int(d.ctrl_req.value))
                 req["cycle"] = c
@@ -456,6 +470,38 @@ class Env:
                 req["result"] = (status, moves)
                 due = c + self.rng.randint(*self.tbl_latency)
                 self.pending_tbl.append((due, stage, status, moves))
+
+    def _check_spacing(self, c, ready):
+        """Slot spacing on ctrl_req, checked from the command and scrub requests that wait.
+
+        After an accept in cycle a, a request is presented in the first cycle c >= a + 5 that
+        follows a cycle in which a command or a scrub waits, and a waiting command goes first.
+        """
+        d = self.dut
+        scrub_unit = d.u_dut.u_engine.u_scrub
+        valid = int(d.ctrl_req_valid.value)
+        cmd_wait, scrub_wait = self.waiting
+        due = self.last_accept is not None and c >= self.last_accept + SLOT_SPACING
+        if valid and not self.presenting:
+            scrub = CTRL_REQ.unpack(int(d.ctrl_req.value))["scrub"]
+            self.presented.append({"cycle": c, "scrub": scrub})
+            if self.last_accept is not None:
+                if not due:
+                    self.spacing_errors.append(
+                        f"cycle {c}: presented {c - self.last_accept} cycles after an accept")
+                elif not (cmd_wait or scrub_wait):
+                    self.spacing_errors.append(f"cycle {c}: presented with nothing waiting")
+                elif scrub != (not cmd_wait):
+                    self.spacing_errors.append(f"cycle {c}: scrub {scrub} with a command waiting "
+                                               f"{cmd_wait}")
+            self.presenting = True
+        elif not valid and due and (cmd_wait or scrub_wait):
+            self.spacing_errors.append(f"cycle {c}: waiting request not presented, last accept "
+                                       f"{self.last_accept}")
+        if valid and ready:
+            self.last_accept = c
+            self.presenting = False
+        self.waiting = (int(scrub_unit.cmd_valid_i.value), int(scrub_unit.pending_q.value))
 
     # firmware-style access
     async def write(self, addr, value):

@@ -8,10 +8,10 @@ from ctrl_env import (
     NUM_COUNTERS, NUM_METERS, OKAY, OP_ARG, OP_CFG_WRITE, OP_COMMIT, OP_COUNTER_READ,
     OP_EXACT_DELETE, OP_EXACT_INSERT, OP_EXACT_SEED, OP_METER_CFG, OP_METER_READ, OP_REG_READ,
     OP_REG_WRITE, OP_TCAM_WRITE, OPCODES, PERIOD_NS, PERR, PERR_EVT, RSP_DATA0, RSP_POP,
-    RSP_STATUS, RX_DROP, RX_EVT, SCRUB_INDEX, SCRUB_INTERVAL, SCRUB_WRAP, SLVERR, ST_ARG_ERROR,
-    ST_BAD_ARRAY, ST_BAD_INDEX, ST_BAD_OPCODE, ST_BAD_STAGE, ST_BUSY, ST_DUP, ST_ECC_ERROR,
-    ST_FULL, ST_LOCKED, ST_MISSING, ST_OK, ST_RESERVED, STATUS, TBL_DELETE, TBL_INSERT, TBL_SEED,
-    TX_DROP, TX_EVT, Env, arg_desc, desc, ecc_sum, split_slots)
+    RSP_STATUS, RX_DROP, RX_EVT, SCRUB_INDEX, SCRUB_INTERVAL, SCRUB_WRAP, SLOT_SPACING, SLVERR,
+    ST_ARG_ERROR, ST_BAD_ARRAY, ST_BAD_INDEX, ST_BAD_OPCODE, ST_BAD_STAGE, ST_BUSY, ST_DUP,
+    ST_ECC_ERROR, ST_FULL, ST_LOCKED, ST_MISSING, ST_OK, ST_RESERVED, STATUS, TBL_DELETE,
+    TBL_INSERT, TBL_SEED, TX_DROP, TX_EVT, Env, arg_desc, desc, ecc_sum, split_slots)
 
 MASK32 = 0xFFFFFFFF
 
@@ -20,6 +20,7 @@ async def run(dut, body, cycles, **start):
     env = Env(dut)
     await env.start(**start)
     await with_timeout(body(env), cycles * PERIOD_NS, "ns")
+    assert not env.spacing_errors, env.spacing_errors[:10]
 
 
 # reference rules for descriptor checks, written from the interface manual
@@ -1135,10 +1136,11 @@ async def test_scrub_interval(dut):
         scrub_cycles = {s["cycle"] for s in env.scrubs}
         for req in env.ctrl_reqs:
             assert req["cycle"] not in scrub_cycles
-            assert req["cycle"] - 1 in scrub_cycles and req["cycle"] + 1 in scrub_cycles
+            assert req["cycle"] - SLOT_SPACING in scrub_cycles
+            assert req["cycle"] + SLOT_SPACING in scrub_cycles
 
         # a scrub that meets a command slot is delayed, never dropped
-        interval = 5
+        interval = 3 * SLOT_SPACING
         assert await env.write(SCRUB_INTERVAL, interval) == OKAY
         await env.cycles(3)
         env.scrubs.clear()
@@ -1147,20 +1149,107 @@ async def test_scrub_interval(dut):
             assert rsp["status"] == ST_OK
         seen = list(env.scrubs)
         assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+        assert [s["index"] for s in seen] == list(range(seen[0]["index"],
+                                                        seen[0]["index"] + len(seen)))
         gaps = [b["cycle"] - a["cycle"] for a, b in zip(seen, seen[1:])]
-        assert set(gaps) <= {interval - 1, interval, interval + 1}, sorted(set(gaps))
-        assert interval + 1 in gaps
+        assert min(gaps) >= interval - SLOT_SPACING, sorted(set(gaps))
+        assert max(gaps) <= interval + SLOT_SPACING, sorted(set(gaps))
+        assert max(gaps) > interval
 
-        # the index wraps after the largest array depth
-        await env.cycles(SCRUB_WRAP + 200)
+        # the index wraps after the largest array depth, one scrub per spacing at interval 1
+        await env.cycles(SLOT_SPACING * SCRUB_WRAP + 200)
         assert await env.write(SCRUB_INTERVAL, 0) == OKAY
         indices = [s["index"] for s in env.scrubs]
         first = indices[0]
         for i, value in enumerate(indices):
             assert value == (first + i) % SCRUB_WRAP
         assert len(indices) > SCRUB_WRAP
+        steady = env.scrubs[len(seen) + 1:]
+        gaps = {b["cycle"] - a["cycle"] for a, b in zip(steady, steady[1:])}
+        assert gaps == {SLOT_SPACING}, sorted(gaps)
 
-    await run(dut, body, 60000)
+    await run(dut, body, 150000)
+
+
+@cocotb.test()
+async def test_slot_spacing(dut):
+    async def body(env):
+        def accepted():
+            return sorted((r["cycle"], r["scrub"]) for r in env.ctrl_reqs + env.scrubs)
+
+        def on_grid(got, command_at):
+            first = got[0][0]
+            return [(first + SLOT_SPACING * i, int(i not in command_at)) for i in range(len(got))]
+
+        async def stop_scrubs():
+            assert await env.write(SCRUB_INTERVAL, 0) == OKAY
+            await env.cycles(2 * SLOT_SPACING)
+
+        # a command waits behind a held scrub, then goes ahead of the next one
+        env.ctrl_hold = True
+        assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+        await env.send(desc(OP_REG_READ, tag=1, stage=1, index=3))
+        await env.cycles(10)
+        env.clear_logs()
+        env.ctrl_hold = False
+        assert (await env.response())["tag"] == 1
+        await env.cycles(4 * SLOT_SPACING)
+        got = accepted()
+        assert len(got) >= 6 and got == on_grid(got, {1}), got
+        await stop_scrubs()
+
+        # a scrub waits behind a held command
+        env.ctrl_hold = True
+        await env.send(desc(OP_REG_READ, tag=2, stage=2, index=4))
+        await env.cycles(10)
+        assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+        await env.cycles(10)
+        env.clear_logs()
+        env.ctrl_hold = False
+        assert (await env.response())["tag"] == 2
+        await env.cycles(4 * SLOT_SPACING)
+        got = accepted()
+        assert len(got) >= 6 and got == on_grid(got, {0}), got
+
+        # commands issued while a scrub waits take its place on the grid
+        env.clear_logs()
+        for tag in range(3, 8):
+            assert (await env.command(desc(OP_REG_READ, tag=tag, stage=0, index=tag)))["tag"] == tag
+        got = accepted()
+        commands = {i for i, (_, scrub) in enumerate(got) if not scrub}
+        assert len(commands) == 5 and got == on_grid(got, commands), got
+        indices = [s["index"] for s in env.scrubs]
+        assert indices == list(range(indices[0], indices[0] + len(indices)))
+        await stop_scrubs()
+
+        # commands back to back, each slot answered in the cycle after it
+        env.slot_latency = (1, 1)
+        env.ctrl_hold = True
+        for tag in range(8, 14):
+            await env.send(desc(OP_REG_READ, tag=tag, stage=3, index=tag))
+        env.clear_logs()
+        env.ctrl_hold = False
+        for tag in range(8, 14):
+            assert (await env.response())["tag"] == tag
+        cycles = [r["cycle"] for r in env.ctrl_reqs]
+        assert len(cycles) == 6 and not env.scrubs
+        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+        assert min(gaps) >= SLOT_SPACING, gaps
+
+        # random readiness and slot latency with a short interval, checked by the monitor
+        env.slot_latency = (1, 8)
+        env.slot_ready_prob = 0.5
+        env.clear_logs()
+        assert await env.write(SCRUB_INTERVAL, 3) == OKAY
+        for tag in range(40):
+            op = env.rng.choice([OP_REG_READ, OP_REG_WRITE])
+            rsp = await env.command(desc(op, tag=tag, stage=tag % env.stages, index=tag))
+            assert rsp["status"] == ST_OK and rsp["tag"] == tag
+        await stop_scrubs()
+        assert len(env.ctrl_reqs) == 40 and len(env.scrubs) > 40
+        assert len(env.presented) == len(env.ctrl_reqs) + len(env.scrubs)
+
+    await run(dut, body, 100000)
 
 
 @cocotb.test()
