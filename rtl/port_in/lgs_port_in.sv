@@ -42,13 +42,8 @@ module lgs_port_in
 
   `LGS_ASSERT_INIT(TwoBeatsPerWord_A, BeatsPerWord == 2)
 
-  // input register
   logic                              ready_q;
-  logic                              beat_valid_q;
-  logic             [ AxisDataW-1:0] beat_data_q;
-  logic             [ AxisKeepW-1:0] beat_keep_q;
-  logic                              beat_last_q;
-  lgs_rx_user_t                      beat_user_q;
+  logic                              rx_beat;
 
   // frame state
   logic                              open_q;
@@ -59,9 +54,9 @@ module lgs_port_in
   logic             [ FrameLenW-1:0] len_q;
   logic                              keep_err_q;
   logic                              full_q;
-  logic             [ AxisDataW-1:0] low_half_q;
   logic             [WordCountW-1:0] avail_q;
   logic             [WordCountW-1:0] push_words_q;
+  logic                              push_q;
 
   logic                              open_d;
   logic                              lost_d;
@@ -72,9 +67,10 @@ module lgs_port_in
   logic                              keep_err_d;
   logic                              full_d;
 
-  // beat decode
+  // beat checks
   logic                              frame_beat;
   logic                              new_frame;
+  logic                              cut;
   logic             [KeepCountW-1:0] keep_count;
   logic                              keep_contiguous;
   logic             [ FrameLenW-1:0] len_base;
@@ -84,8 +80,7 @@ module lgs_port_in
   logic             [WordCountW-1:0] word_offset;
   logic                              word_done;
   logic                              space_ok;
-  logic                              write_word;
-  logic                              abort_next;
+  logic                              store;
   logic                              keep_err_new;
   logic                              keep_last_err;
   logic                              over_new;
@@ -93,15 +88,21 @@ module lgs_port_in
   logic                              full_new;
   logic                              frame_end;
   logic                              frame_good;
+  logic                              push;
   logic             [WordCountW-1:0] frame_words;
   lgs_rx_drop_e                      end_reason;
+  lgs_frame_desc_t                   push_desc;
 
-  // outputs of the check stage
+  // write stage
+  logic                              store_q;
+  logic                              high_q;
+  logic             [  BufAddrW-1:0] addr_q;
+  logic             [ AxisDataW-1:0] beat_data_q;
+  logic             [ AxisDataW-1:0] low_half_q;
+  logic                              write_word;
   logic                              wr_valid_q;
   logic             [  BufAddrW-1:0] wr_addr_q;
   logic             [  BufWordW-1:0] wr_data_q;
-  logic                              push_q;
-  lgs_frame_desc_t                   push_desc;
 
   // drop events
   logic                              stray_beat;
@@ -116,71 +117,56 @@ module lgs_port_in
   lgs_rx_drop_evt_t                  evt_q;
 
   assign rx_tready_o = ready_q;
+  assign rx_beat = rx_tvalid_i && ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q      <= 1'b0;
-      beat_valid_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
-      ready_q      <= enable_i;
-      beat_valid_q <= rx_tvalid_i && rx_tready_o;
+      ready_q <= enable_i;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    beat_data_q <= rx_tdata_i;
-    beat_keep_q <= rx_tkeep_i;
-    beat_last_q <= rx_tlast_i;
-    beat_user_q <= rx_tuser_i;
   end
 
   // keep checks
   always_comb begin
     keep_count = '0;
     for (int unsigned i = 0; i < AxisKeepW; i++) begin
-      keep_count = keep_count + KeepCountW'(beat_keep_q[i]);
+      keep_count = keep_count + KeepCountW'(rx_tkeep_i[i]);
     end
   end
 
   // contiguous from byte 0 means no byte enabled above a disabled one
-  assign keep_contiguous = beat_keep_q[0]
-                           && ((~beat_keep_q[AxisKeepW-2:0] & beat_keep_q[AxisKeepW-1:1]) == '0);
+  assign keep_contiguous = rx_tkeep_i[0]
+                           && ((~rx_tkeep_i[AxisKeepW-2:0] & rx_tkeep_i[AxisKeepW-1:1]) == '0);
 
   // frame tracking
-  assign new_frame = beat_valid_q && beat_user_q.sop;
-  assign frame_beat = new_frame || (beat_valid_q && open_q);
-  assign stray_beat = beat_valid_q && !beat_user_q.sop && !open_q;
-  assign abort_evt = (new_frame && open_q) || (stray_beat && !lost_q);
+  assign new_frame = rx_beat && rx_tuser_i.sop;
+  assign frame_beat = new_frame || (rx_beat && open_q);
+  assign cut = new_frame && open_q;
+  assign stray_beat = rx_beat && !rx_tuser_i.sop && !open_q;
+  assign abort_evt = cut || (stray_beat && !lost_q);
   assign abort_reason = open_q ? RxDropNoEop : RxDropNoSop;
 
   assign half = new_frame ? 1'b0 : high_half_q;
   assign word_offset = new_frame ? '0 : word_count_q;
   assign len_base = new_frame ? '0 : len_q;
-  assign beat_bytes = beat_last_q ? FrameLenW'(keep_count) : FrameLenW'(AxisKeepW);
+  assign beat_bytes = rx_tlast_i ? FrameLenW'(keep_count) : FrameLenW'(AxisKeepW);
   assign len_sum = len_base + beat_bytes;
 
-  assign keep_err_new = (!new_frame && keep_err_q) || (!beat_last_q && !(&beat_keep_q));
-  assign keep_last_err = beat_last_q && !keep_contiguous;
+  assign keep_err_new = (!new_frame && keep_err_q) || (!rx_tlast_i && !(&rx_tkeep_i));
+  assign keep_last_err = rx_tlast_i && !keep_contiguous;
   assign over_new = !new_frame && (len_q == FrameLenW'(MtuBytes));
 
-  assign word_done = half || beat_last_q;
+  assign word_done = half || rx_tlast_i;
   assign space_ok = word_offset < avail_q;
-
-  // A frame that is dropped at its last beat, or aborted by the sop now on the
-  // input, does not write its last word, because the next frame starts at the
-  // same address. A bank is then written at most once in any three cycles,
-  // which bounds the wait of the window fetch.
-  assign abort_next = rx_tvalid_i && rx_tready_o && rx_tuser_i.sop;
-  assign write_word = frame_beat && word_done && space_ok && !over_new && !end_evt
-                      && !(abort_next && !beat_last_q);
   assign full_new = (!new_frame && full_q) || (word_done && !space_ok);
 
-  assign frame_end = frame_beat && beat_last_q;
+  assign frame_end = frame_beat && rx_tlast_i;
   assign frame_words = word_offset + 1'b1;
 
   // the length before a last beat is a multiple of the beat size
   assign runt = (len_base == '0)
-                || (len_base == FrameLenW'(AxisKeepW) && !beat_keep_q[MinFrameBytes-AxisKeepW-1]);
+                || (len_base == FrameLenW'(AxisKeepW) && !rx_tkeep_i[MinFrameBytes-AxisKeepW-1]);
 
   always_comb begin
     frame_good = 1'b0;
@@ -189,7 +175,7 @@ module lgs_port_in
       end_reason = RxDropKeep;
     end else if (keep_last_err) begin
       end_reason = RxDropKeepLast;
-    end else if (beat_user_q.err) begin
+    end else if (rx_tuser_i.err) begin
       end_reason = RxDropFcs;
     end else if (over_new) begin
       end_reason = RxDropOversize;
@@ -203,6 +189,7 @@ module lgs_port_in
   end
 
   assign end_evt = frame_end && !frame_good;
+  assign push = frame_end && frame_good;
 
   always_comb begin
     open_d       = open_q;
@@ -214,7 +201,7 @@ module lgs_port_in
     keep_err_d   = keep_err_q;
     full_d       = full_q;
     if (frame_beat) begin
-      open_d      = !beat_last_q;
+      open_d      = !rx_tlast_i;
       lost_d      = 1'b0;
       high_half_d = !half;
       keep_err_d  = keep_err_new;
@@ -225,11 +212,11 @@ module lgs_port_in
       end else begin
         word_count_d = word_offset;
       end
-      if (frame_end && frame_good) begin
+      if (push) begin
         start_d = start_q + BufAddrW'(frame_words);
       end
-    end else if (beat_valid_q) begin
-      lost_d = !beat_last_q;
+    end else if (rx_beat) begin
+      lost_d = !rx_tlast_i;
     end
   end
 
@@ -246,7 +233,6 @@ module lgs_port_in
       full_q       <= 1'b0;
       avail_q      <= WordCountW'(BufWords);
       push_words_q <= '0;
-      wr_valid_q   <= 1'b0;
       push_q       <= 1'b0;
     end else begin
       open_q       <= open_d;
@@ -259,30 +245,60 @@ module lgs_port_in
       full_q       <= full_d;
       avail_q      <= avail_q - (push_q ? push_words_q : '0) + (free_valid_i ? free_blocks_i : '0);
       push_words_q <= frame_words;
-      wr_valid_q   <= write_word;
-      push_q       <= frame_end && frame_good;
-    end
-  end
-
-  // word assembly
-  always_ff @(posedge clk_i) begin
-    if (frame_beat && !half) begin
-      low_half_q <= beat_data_q;
-    end
-    if (write_word) begin
-      wr_addr_q <= start_q + BufAddrW'(word_offset);
-      wr_data_q <= half ? {beat_data_q, low_half_q} : {{AxisDataW{1'b0}}, beat_data_q};
+      push_q       <= push;
     end
   end
 
   assign push_desc.len = len_sum;
   assign push_desc.ptr = start_q;
 
+  lgs_port_in_desc u_desc (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push),
+      .desc_i (push_desc),
+      .pop_i  (desc_pop_i),
+      .valid_o(desc_valid_o),
+      .desc_o (desc_o)
+  );
+
+  // word assembly
+  // A word is written one cycle after the checks of its beat, from the beat
+  // register. A frame that is dropped at its last beat, or cut off by the sop
+  // now on the input, does not write its last word, because the next frame
+  // starts at the same address. A bank is then written at most once in any
+  // three cycles, which bounds the wait of the window fetch.
+  assign store = frame_beat && word_done && space_ok && !over_new && !end_evt;
+  assign write_word = store_q && !cut;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_q    <= 1'b0;
+      wr_valid_q <= 1'b0;
+    end else begin
+      store_q    <= store;
+      wr_valid_q <= write_word;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    beat_data_q <= rx_tdata_i;
+    high_q      <= half;
+    addr_q      <= start_q + BufAddrW'(word_offset);
+    if (frame_beat && !half) begin
+      low_half_q <= rx_tdata_i;
+    end
+    if (write_word) begin
+      wr_addr_q <= addr_q;
+      wr_data_q <= high_q ? {beat_data_q, low_half_q} : {{AxisDataW{1'b0}}, beat_data_q};
+    end
+  end
+
   lgs_port_in_buf u_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .wr_next_i     (write_word),
-      .wr_next_bank_i(start_q[0] ^ word_offset[0]),
+      .wr_next_bank_i(addr_q[0]),
       .wr_valid_i    (wr_valid_q),
       .wr_addr_i     (wr_addr_q),
       .wr_data_i     (wr_data_q),
@@ -296,16 +312,6 @@ module lgs_port_in
       .pay_allow_o   (pay_allow_o),
       .pay_rvalid_o  (pay_rvalid_o),
       .pay_rdata_o   (pay_rdata_o)
-  );
-
-  lgs_port_in_desc u_desc (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (frame_end && frame_good),
-      .desc_i (push_desc),
-      .pop_i  (desc_pop_i),
-      .valid_o(desc_valid_o),
-      .desc_o (desc_o)
   );
 
   // drop events
@@ -349,8 +355,7 @@ module lgs_port_in
 
   assign drop_evt_o = evt_q;
 
-  `LGS_ASSERT_NEVER(BankBackToBack_A,
-                    wr_valid_q && write_word && (wr_addr_q[0] == (start_q[0] ^ word_offset[0])),
+  `LGS_ASSERT_NEVER(BankBackToBack_A, wr_valid_q && write_word && (wr_addr_q[0] == addr_q[0]),
                     clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(EventOverflow_A, pend_valid_q && abort_evt && end_evt, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(FreeExceedsUsed_A,

@@ -636,9 +636,160 @@ async def eop_to_descriptor(dut):
             dut.desc_pop_i.value = 0
             await ClockCycles(dut.clk_i, 5)
         dut._log.info("accepted eop to descriptor valid: %s cycles", figures)
-        assert max(figures) <= 4, figures
+        assert set(figures) == {1}, figures
 
     await with_timeout(body(), 5000 * PERIOD_NS, "ns")
+
+
+async def drive_cycles(bench, beats, check, gap=0.0):
+    """Drives the beats with random idle cycles between them and calls check(cycle, accepted,
+    popping) in the read-only phase of every cycle, accepted being the beat taken in the cycle
+    before or None, and popping whether the descriptor is popped in this cycle. A true return
+    pops it in the next cycle."""
+    dut = bench.dut
+    rng = bench.rng
+    items = []
+    for beat in beats:
+        while rng.random() < gap:
+            items.append(None)
+        items.append(beat)
+    items += [None] * 4
+    accepted = None
+    pop = False
+    for cycle, item in enumerate(items):
+        await RisingEdge(dut.clk_i)
+        dut.desc_pop_i.value = int(pop)
+        if item is None:
+            dut.rx_tvalid_i.value = 0
+        else:
+            dut.rx_tdata_i.value = item.data
+            dut.rx_tkeep_i.value = item.keep
+            dut.rx_tlast_i.value = int(item.last)
+            dut.rx_tuser_i.value = (int(item.err) << 1) | int(item.sop)
+            dut.rx_tvalid_i.value = 1
+        await ReadOnly()
+        if item is not None:
+            assert int(dut.rx_tready_o.value) == 1, "tready low while enabled"
+        pop = check(cycle, accepted, pop)
+        accepted = item
+    await RisingEdge(dut.clk_i)
+    dut.desc_pop_i.value = 0
+
+
+@cocotb.test()
+async def descriptor_after_eop(dut):
+    """A good frame that finds the descriptor FIFO empty is presented in exactly the cycle after
+    its tlast beat is accepted, with its length and start word, and not before. Each descriptor is
+    popped in the cycle after it is presented, the earliest pop of the parser, and the next frame
+    can start in the cycle after a tlast beat."""
+    bench = Bench(dut, 25)
+
+    async def body():
+        await bench.start()
+        for task in bench.tasks:
+            task.cancel()
+        rng = bench.rng
+        lengths = [60, 64, 65, 96, 128, 129, 200, 1500, MTU, 60, 60, 61]
+        lengths += [good_length(rng) for _ in range(40)]
+        beats = []
+        expected = []
+        ptr = 0
+        for length in lengths:
+            beats += frame_beats(rand_payload(rng, length), rng)
+            expected.append((length, ptr))
+            ptr = (ptr + -(-length // WORD_BYTES)) % BUF_WORDS
+        seen = []
+        last_write = {}
+
+        def check(cycle, accepted, popping):
+            valid = int(dut.desc_valid_o.value)
+            # the last word is written in the cycle after the descriptor is presented, before the
+            # earliest window fetch of the parser two cycles later
+            if cycle in last_write:
+                written = int(dut.u_dut.u_buf.bank_write.value)
+                assert (written >> last_write.pop(cycle)) & 1, \
+                    f"last word of frame {len(seen) - 1} not written at cycle {cycle}"
+            if accepted is not None and accepted.last:
+                frame = len(seen)
+                assert valid, f"no descriptor in the cycle after the tlast beat of frame {frame}"
+                desc = int(dut.desc_o.value)
+                got = (desc >> 9, desc & 0x1FF)
+                assert got == expected[frame], \
+                    f"frame {frame}: descriptor (len, ptr) {got}, expected {expected[frame]}"
+                seen.append(got)
+                length, ptr = got
+                last_write[cycle + 1] = (ptr + -(-length // WORD_BYTES) - 1) % 2
+                return True
+            assert popping or not valid, f"descriptor valid at cycle {cycle} before its time"
+            return False
+
+        await drive_cycles(bench, beats, check, gap=0.15)
+        assert len(seen) == len(lengths), f"{len(seen)} descriptors, expected {len(lengths)}"
+
+    await with_timeout(body(), 40000 * PERIOD_NS, "ns")
+
+
+@cocotb.test()
+async def drop_event_after_decision(dut):
+    """The drop event of a frame is on drop_evt_o in the cycle after the beat that decides it: the
+    tlast beat of a bad frame, the sop beat that cuts off an open frame and the first beat of a
+    fragment without sop. A sop that cuts off an open frame and is itself a bad one-beat frame
+    gives its second event one cycle later."""
+    bench = Bench(dut, 26)
+
+    async def body():
+        await bench.start()
+        for task in bench.tasks:
+            task.cancel()
+        rng = bench.rng
+        beats = []
+        want = {}
+
+        def add(frame, decided, reason):
+            want.setdefault(len(beats) + decided, []).append(reason)
+            beats.extend(frame)
+
+        for _ in range(3):
+            for kind in (RUNT, OVERSIZE, FCS, KEEP, KEEP_LAST):
+                frame = one_bad(kind, rng)
+                add(frame, len(frame) - 1, kind)
+                add(frame_beats(rand_payload(rng, 100), rng), 0, None)
+            frame = one_bad(NO_SOP, rng)
+            add(frame, 0, NO_SOP)
+            # an open frame cut off by a good frame, then by a one-beat runt
+            frame = one_bad(NO_EOP, rng)
+            add(frame, len(frame), NO_EOP)
+            add(frame_beats(rand_payload(rng, 80), rng), 0, None)
+            frame = one_bad(NO_EOP, rng)
+            add(frame, len(frame), NO_EOP)
+            add(frame_beats(rand_payload(rng, 20), rng), 0, RUNT)
+            add(frame_beats(rand_payload(rng, 100), rng), 0, None)
+        want = {k: [r for r in v if r is not None] for k, v in want.items()}
+        want = {k: v for k, v in want.items() if v}
+
+        # cycle in which each beat is accepted
+        accepted_at = {}
+        events = []
+
+        def check(cycle, accepted, popping):
+            if accepted is not None:
+                accepted_at[len(accepted_at)] = cycle - 1
+            evt = int(dut.drop_evt_o.value)
+            if evt & 0x8:
+                events.append((cycle, evt & 0x7))
+            return bool(int(dut.desc_valid_o.value)) and not popping
+
+        await drive_cycles(bench, beats, check, gap=0.2)
+        expected = []
+        for index, reasons in sorted(want.items()):
+            for offset, reason in enumerate(reasons):
+                expected.append((accepted_at[index] + 1 + offset, reason))
+        got = [(c, REASON_NAMES[r]) for c, r in events]
+        want_names = [(c, REASON_NAMES[r]) for c, r in expected]
+        assert got == want_names, f"drop events (cycle, reason) {got}, expected {want_names}"
+        assert len(got) == 27, got
+
+    await with_timeout(body(), 40000 * PERIOD_NS, "ns")
 
 
 async def run_readers(dut, seed, mode, gap, count, read_prob=1.0):
