@@ -206,14 +206,28 @@ if shorter) have arrived from the port buffer. The payload reads of a frame
 start in the cycle its lane entry arrives when the lane has no earlier entry
 waiting and its reader is free. Within the refusal bound of the port buffer
 (see `Port buffer reads`_) the reads that follow keep pace with the stream, so a
-frame has no idle cycle inside it unless ``tx_tready_i`` is low. A lane that is
-not sending starts a header row in the cycle it is written, without the row
-memory, and sends its first beat in that cycle. The row is written 8 cycles
-after the lane entry, when the payload reads of that frame have delivered
-their start even after the longest refusals. The latency of an idle lane is
-therefore fixed, whatever the buffer banks of the frame and the traffic of the
-window fetch. A row that arrives while its lane is still sending, or behind
-other rows, waits in the row memory and starts when the frame before it ends.
+frame has no idle cycle inside it unless ``tx_tready_i`` is low.
+
+A lane sends a beat by loading it into its output register, which presents it
+from the next cycle. It sends the first beat of a frame in the cycle after it
+sent the last beat of the frame before, or in the cycle the frame's header row
+is written if that is later, provided the frame's stream information and
+payload start are at hand and the output register is empty or ``tx_tready_i``
+is high. A frame that is not sent needs neither its payload nor
+``tx_tready_i``. It is retired in the cycle that the rule gives for its first
+beat, and the frame after it counts that cycle as the last beat before it. A
+row that arrives while its lane is still sending waits in the row memory, or in
+the header register when it arrives as the last beat of the frame before is
+sent. The row of an idle lane is taken from the input, and it is written 8
+cycles after the lane entry, when the payload reads of that frame have
+delivered their start even after the longest refusals. The latency of an idle
+lane is therefore fixed, whatever the buffer banks of the frame and the traffic
+of the window fetch.
+
+The row memory has one port, which makes one exception to the rule. A frame
+that ends in the cycle it starts from the row memory (a frame that is not sent,
+or one of a single beat) delays the next frame by one cycle if the next row is
+still in the memory and another row is written in that cycle.
 
 =================================================  ========
 Path                                               Cycles

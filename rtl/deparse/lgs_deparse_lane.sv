@@ -231,25 +231,30 @@ module lgs_deparse_lane
   end
 
   // header rows
-  // The next row waits in the ram output register, which holds between reads,
-  // and is copied when its frame starts. A row that its lane can start at once
-  // is copied from the input instead and never written.
+  // A row waits in the ram output register, which holds between reads, or in
+  // hdr_q when it arrives as the frame before ends. A row that its lane can
+  // start at once is taken from the input instead and never written.
   logic                              staged_q;
+  logic                              loaded_q;
+  logic                              start;
   logic                              direct_start;
-  logic             [   HdrRowW-1:0] start_row;
+  logic                              staged_start;
+  logic                              loaded_start;
+  logic                              chain;
+  logic                              hdr_load;
+  logic             [   HdrRowW-1:0] hdr_row;
   logic                              active_q;
   lgs_stream_info_t                  act_q;
   logic             [   HdrRowW-1:0] hdr_q;
   logic             [BeatCountW-1:0] beat_q;
-  logic                              transfer;
   logic                              active_done;
   logic                              send;
   logic             [   HdrLenW-1:0] hdr_left_q;
   logic                              last_q;
   logic                              payload_q;
 
-  // the frame being sent, taken from the info head and the incoming row in
-  // the cycle of a direct start
+  // the frame being sent, taken from the info head and the waiting row in the
+  // cycle it starts
   logic                              cur_active;
   lgs_stream_info_t                  cur_info;
   logic             [BeatCountW-1:0] cur_beat;
@@ -257,21 +262,36 @@ module lgs_deparse_lane
   logic                              cur_last;
   logic                              cur_payload;
 
-  // The row of an idle lane is started and its first beat sent in the cycle
-  // the row arrives, eight cycles after its entry. The payload reads have then
-  // delivered their start even after the longest refusals, so the figure does
-  // not vary with the buffer banks. A lane still sending takes the row through
-  // the ram, which keeps the ready input off the ram enables.
-  assign direct_start = row_valid_i && !staged_q && (row_count_q == '0) && !info_empty && !active_q;
+  // A lane that is not sending starts the frame at the info head in the same
+  // cycle from the row in hdr_q, in the ram output or at the input, in that
+  // order, and sends its first beat if it can. The row of an idle lane arrives
+  // eight cycles after its entry, when the payload reads of that frame have
+  // delivered their start even after the longest refusals.
+  assign loaded_start = loaded_q && !active_q && !info_empty;
+  assign staged_start = staged_q && !active_q && !info_empty;
+  assign direct_start = row_valid_i && !loaded_q && !staged_q && (row_count_q == '0) && !info_empty
+                        && !active_q;
+  assign start = loaded_start || staged_start || direct_start;
+  assign info_pop = start;
+
+  // A row that arrives as the frame before ends, with no other row waiting, is
+  // copied into hdr_q so that its frame starts in the next cycle. The row is
+  // written as well and its ram entry dropped, which keeps the ready input off
+  // the ram enables.
+  assign chain = row_valid_i && !direct_start && (row_count_q == '0) && (!staged_q || !active_q)
+                 && active_done;
+  assign hdr_load = chain || staged_start || direct_start;
+  assign hdr_row = (staged_q && !chain) ? row_rdata : row_i;
+
+  // The next row is read as its frame's predecessor starts, when the info of
+  // both is at hand, so that frames that end as they start follow each other.
   assign row_write = row_valid_i && !direct_start;
-  assign row_read = !staged_q && !info_empty && (row_count_q != '0) && !row_valid_i;
-  assign transfer = (staged_q && (!active_q || active_done)) || direct_start;
-  assign info_pop = transfer;
-  assign start_row = staged_q ? row_rdata : row_i;
+  assign row_read  = (row_count_q != '0) && !row_valid_i
+                     && (start ? (info_count > 1) : (!staged_q && !loaded_q && !info_empty));
 
   // An idle lane reads the frame from the info head whether or not it starts,
   // which keeps the row input off the select of the beat datapath.
-  assign cur_active = active_q || direct_start;
+  assign cur_active = active_q || start;
   assign cur_info = active_q ? act_q : info_head;
   assign cur_beat = active_q ? beat_q : '0;
   assign cur_hdr_left = active_q ? hdr_left_q : info_head.hdr_len;
@@ -285,6 +305,7 @@ module lgs_deparse_lane
       row_rd_ptr_q <= '0;
       row_count_q  <= '0;
       staged_q     <= 1'b0;
+      loaded_q     <= 1'b0;
       active_q     <= 1'b0;
       beat_q       <= '0;
       frames_q     <= '0;
@@ -292,48 +313,46 @@ module lgs_deparse_lane
       if (row_write) begin
         row_wr_ptr_q <= row_wr_ptr_q + 1'b1;
       end
-      if (row_read) begin
+      if (row_read || chain) begin
         row_rd_ptr_q <= row_rd_ptr_q + 1'b1;
       end
-      row_count_q <= row_count_q + CountW'(row_write) - CountW'(row_read);
+      row_count_q <= row_count_q + CountW'(row_write) - CountW'(row_read) - CountW'(chain);
       if (row_read) begin
         staged_q <= 1'b1;
-      end else if (transfer) begin
+      end else if (staged_start) begin
         staged_q <= 1'b0;
       end
-      if (transfer && !direct_start) begin
-        active_q <= 1'b1;
-        beat_q   <= '0;
-      end else if (active_done) begin
+      if (chain) begin
+        loaded_q <= 1'b1;
+      end else if (loaded_start) begin
+        loaded_q <= 1'b0;
+      end
+      if (active_done) begin
         active_q <= 1'b0;
-      end else begin
-        if (direct_start) begin
-          active_q <= 1'b1;
-        end
-        if (send) begin
-          beat_q <= cur_beat + 1'b1;
-        end else if (direct_start) begin
-          beat_q <= '0;
-        end
+      end else if (start) begin
+        active_q <= 1'b1;
+      end
+      if (send) begin
+        beat_q <= cur_beat + 1'b1;
+      end else if (start) begin
+        beat_q <= '0;
       end
       frames_q <= frames_q + CountW'(entry_valid_i) - CountW'(active_done);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (transfer) begin
+    if (start) begin
       act_q <= info_head;
-      hdr_q <= start_row;
     end
-    if (transfer && !direct_start) begin
-      hdr_left_q <= info_head.hdr_len;
-      last_q     <= (info_head.last_beat == '0);
-      payload_q  <= info_head.has_payload && (info_head.first_payload_beat == '0);
-    end else if (send) begin
+    if (hdr_load) begin
+      hdr_q <= hdr_row;
+    end
+    if (send) begin
       hdr_left_q <= (cur_hdr_left > HdrLenW'(BeatBytes)) ? cur_hdr_left - HdrLenW'(BeatBytes) : '0;
       last_q     <= (cur_beat + 1'b1 == cur_info.last_beat);
       payload_q  <= cur_info.has_payload && (cur_beat + 1'b1 >= cur_info.first_payload_beat);
-    end else if (direct_start) begin
+    end else if (start) begin
       hdr_left_q <= cur_hdr_left;
       last_q     <= cur_last;
       payload_q  <= cur_payload;
@@ -378,12 +397,12 @@ module lgs_deparse_lane
   always_comb begin
     hdr_half = '0;
     for (int unsigned j = 0; j < HdrBeats; j++) begin
-      if (beat_q == BeatCountW'(j)) begin
+      if (cur_beat == BeatCountW'(j)) begin
         hdr_half = hdr_q[HalfW*j+:HalfW];
       end
     end
-    if (!active_q) begin
-      hdr_half = row_i[HalfW-1:0];
+    if (!active_q && !loaded_q) begin
+      hdr_half = staged_q ? row_rdata[HalfW-1:0] : row_i[HalfW-1:0];
     end
     for (int unsigned i = 0; i < BeatBytes; i++) begin
       beat_keep[i] = !last_beat || ((ShiftW + 1)'(i) < cur_info.last_bytes);
@@ -468,6 +487,14 @@ module lgs_deparse_lane
   `LGS_ASSERT(RowCountRange_A, row_count_q <= CountW'(HDR_ROWS), clk_i, !rst_ni)
   `LGS_ASSERT(InfoHeadStaged_A, staged_q |-> info_count != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(StartTwoRows_A, direct_start && staged_q, clk_i, !rst_ni)
+  `LGS_ASSERT(LoadedAlone_A, loaded_q |-> !active_q && !staged_q, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(ChainReadOne_A, chain && row_read, clk_i, !rst_ni)
+  // a frame whose row is staged, being read or arriving as the frame before
+  // ends starts in the next cycle, once its info is at the head
+  `LGS_ASSERT(
+      StartAfterEnd_A,
+      active_done && ((staged_q && !staged_start) || row_read || chain) |=> cur_active || info_empty,
+      clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(EntryTakenTwice_A, next_take && direct_take, clk_i, !rst_ni)
   `LGS_ASSERT(HalvesRange_A, occupancy_q <= HalfCountW'(HalfDepth), clk_i, !rst_ni)
   `LGS_ASSERT(HalvesReserved_A, half_count_q <= occupancy_q, clk_i, !rst_ni)

@@ -188,6 +188,11 @@ class Bench:
         self.latencies = []
         self.hold_lane = None
         self.sent = []
+        # a case that steers the traffic itself sets these: a watch of every cycle, a rule that
+        # replaces the random tready of a lane, and a gate that says when a slot may be sent
+        self.observer = None
+        self.ready_rule = None
+        self.slot_gate = None
 
     # setup
 
@@ -259,7 +264,11 @@ class Bench:
         return True
 
     def pick(self):
-        if self.rng.random() < self.idle:
+        if self.slot_gate is not None:
+            if not self.slot_gate():
+                self.last_lane = None
+                return None
+        elif self.rng.random() < self.idle:
             return None
         for index, item in enumerate(self.pending[:8]):
             if item.kind in (SLOT_PKT, SLOT_DROP, SLOT_PUNT):
@@ -314,6 +323,8 @@ class Bench:
         credit = int(dut.credit_return_o.value)
         drops = int(dut.drop_evt_o.value)
         rsp = int(dut.ctrl_rsp_o.value)
+        if self.observer is not None:
+            self.observer()
 
         if int(dut.retire_valid_o.value):
             self.retired[int(dut.retire_bank_o.value)] += 1
@@ -366,6 +377,8 @@ class Bench:
             if self.open_frame[lane] is not None and not valid:
                 self.bubbles += 1
             take = rng.random() < self.ready[lane] and lane != self.hold_lane
+            if self.ready_rule is not None:
+                take = self.ready_rule(lane, take)
             if take:
                 ready |= 1 << lane
             if valid and take:
@@ -1137,6 +1150,184 @@ async def latency(dut):
     # an idle lane starts the row and sends its first beat in the cycle the row is written
     assert max(to_row) <= 12, f"slot to row write {max(to_row)} cycles"
     assert max(row_to_beat) <= 1, f"row write to first beat {max(row_to_beat)} cycles"
+
+
+class StartProbe:
+    """Steers one lane so that each row arrives a chosen number of cycles from the last beat of
+    the frame before, and records when every frame of the lane starts and ends.
+
+    The lane's last but one beat of a frame is held with tready low until the cycle chosen for
+    the last beat, which is planned from the slot to row latency measured on the first frame."""
+
+    def __init__(self, bench, lane, cases, ready):
+        self.bench = bench
+        self.dut = bench.dut
+        self.lane = lane
+        self.cases = list(cases)
+        self.ready = ready
+        self.frames = []
+        self.rows = []
+        self.first_sends = []
+        self.last_sends = []
+        self.retires = []
+        self.out_valid = {}
+        self.out_ready = {}
+        self.prev_valid = 0
+        self.prev_ready = 0
+        self.beat = None
+        self.hold = False
+        self.release = None
+        self.issue_at = set()
+        self.current = None
+        self.latency = None
+        bench.observer = self.observe
+        bench.ready_rule = self.ready_rule
+        bench.slot_gate = lambda: bench.cycle in self.issue_at
+
+    def item(self, discard):
+        rng = self.bench.rng
+        frame = scapy_frame(rng, rng.choice(["v4tcp", "v6udp", "v4udp"]), rng.randrange(0, 200),
+                            vlans=rng.choice([0, 1]))
+        item = rewrite(parse_frame(frame, self.lane, rng), rng, push_vlan=rng.random() < 0.4)
+        if discard:
+            item.containers_b[4] = 1
+        return item
+
+    def queue(self, item, cycle):
+        self.bench.add(item)
+        self.frames.append(item)
+        self.issue_at.add(cycle)
+        if item.expected is not None:
+            self.current = item
+
+    def first(self):
+        self.queue(self.item(False), self.bench.cycle + 1)
+
+    def plan(self, cycle):
+        """Sends the slots of the next case, and picks the cycle of the held frame's last beat
+        from the row that arrives first."""
+        if not self.cases:
+            self.hold = False
+            self.current = None
+            return
+        offset, discard, gap = self.cases.pop(0)
+        start = cycle + 1
+        if discard:
+            self.queue(self.item(True), start)
+            self.queue(self.item(False), start + gap)
+        else:
+            self.queue(self.item(False), start)
+        self.release = start + self.latency - offset
+        assert self.release > cycle
+
+    def observe(self):
+        dut = self.dut
+        lane = self.lane
+        cycle = self.bench.cycle
+        valid = (int(dut.tx_tvalid_o.value) >> lane) & 1
+        last = (int(dut.tx_tlast_o.value) >> lane) & 1
+        sof = field(int(dut.tx_tuser_o.value), TX_USER_W * lane, 1)
+        drop = field(int(dut.drop_evt_o.value), DROP_EVT_W * lane + 4, 1)
+        rows = dut.u_dut.u_pack_high
+        if int(rows.row_valid_o.value) and int(rows.row_lane_o.value) == lane:
+            self.rows.append(cycle)
+            if self.latency is None:
+                self.latency = cycle - self.frames[0].sent_cycle
+        if drop:
+            self.retires.append(cycle - 1)
+        self.out_valid[cycle] = valid
+        fresh = valid and (not self.prev_valid or self.prev_ready)
+        self.prev_valid = valid
+        if not fresh:
+            return
+        self.beat = 0 if sof else self.beat + 1
+        if sof:
+            self.first_sends.append(cycle - 1)
+        if last:
+            self.last_sends.append(cycle - 1)
+        sent = [f for f in self.frames if f.expected is not None]
+        item = sent[len(self.first_sends) - 1]
+        beats = -(-len(item.expected) // BEAT_BYTES)
+        if item is self.current and self.beat == beats - 2:
+            self.hold = True
+            self.plan(cycle)
+
+    def ready_rule(self, lane, take):
+        if lane != self.lane:
+            return take
+        cycle = self.bench.cycle
+        if self.hold:
+            take = cycle == self.release
+            self.hold = not take
+        else:
+            take = self.bench.rng.random() < self.ready
+        self.out_ready[cycle] = int(take)
+        self.prev_ready = int(take)
+        return take
+
+    def check(self):
+        """Compares the start of every frame with the start rule, and returns the mismatches and
+        the number of frames by the offset of their row from the end of the frame before."""
+        sent = [f for f in self.frames if f.expected is not None]
+        assert len(self.rows) == len(self.frames)
+        assert len(self.first_sends) == len(self.last_sends) == len(sent)
+        assert len(self.retires) == len(self.frames) - len(sent)
+        firsts, lasts, retires = iter(self.first_sends), iter(self.last_sends), iter(self.retires)
+        errors = []
+        seen = {}
+        end = None
+        after_discard = False
+        for index, (item, row) in enumerate(zip(self.frames, self.rows)):
+            end_before = end
+            lower = row if end is None else max(end + 1, row)
+            offset = None if end is None else row - end
+            if item.expected is None:
+                want = lower
+                got = next(retires)
+                end = got
+                kind = "discard"
+            else:
+                want = lower
+                while self.out_valid[want] and not self.out_ready[want]:
+                    want += 1
+                got = next(firsts)
+                end = next(lasts)
+                kind = "after discard" if after_discard else "frame"
+                blocked = want != lower
+                key = (kind, "idle" if offset is None or offset > 0 else max(offset, -3), blocked)
+                seen[key] = seen.get(key, 0) + 1
+            if got != want:
+                errors.append(f"{kind} {index}: row {row}, frame before ends {end_before}, "
+                              f"start {got}, expected {want}")
+            after_discard = item.expected is None
+        return errors, seen
+
+
+@cocotb.test()
+async def lane_start_rule(dut):
+    """A lane starts a frame in the cycle after the last beat of the frame before, or in the cycle
+    its row arrives if that is later, whenever its output register is free, with rows in the last
+    beat of the frame before, one to three cycles ahead of it and behind an idle lane, a discard
+    frame in between in half of the cases, and tready low at random outside the held beats."""
+    bench = await setup(dut, 39, refuse=0.0, ready=(1.0,) * 4, idle=0.0)
+    rng = bench.rng
+    await bench.configure(0, layout_config())
+    # the slot of the frame after a discard follows the discard's slot by gap cycles
+    cases = [(offset, discard, gap) for offset in (0, -1, -2, -3, 1, 3)
+             for discard, gap in [(False, 2)] * 4 + [(True, gap) for gap in (2, 3, 4, 5)] * 2]
+    rng.shuffle(cases)
+    probe = StartProbe(bench, 0, cases, ready=0.6)
+    probe.first()
+    await bench.run()
+    errors, seen = probe.check()
+    dut._log.info("frames by kind, row offset and output held: %s", sorted(seen.items(), key=str))
+    assert not errors, f"{len(errors)} of {len(probe.frames)} frames off the rule: {errors[:6]}"
+    for kind in ("frame", "after discard"):
+        for offset in ("idle", 0, -1, -2):
+            assert seen.get((kind, offset, False), 0) + seen.get((kind, offset, True), 0) >= 2, \
+                (kind, offset, seen)
+    for offset in (0, -1, -2):
+        assert seen.get(("frame", offset, True), 0) >= 1, (offset, seen)
 
 
 @cocotb.test()
