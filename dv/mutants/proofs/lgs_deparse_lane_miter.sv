@@ -168,6 +168,7 @@ module lgs_deparse_lane_miter
     assert (u_orig.row_rd_ptr_q == u_mutant.row_rd_ptr_q);
     assert (u_orig.row_count_q == u_mutant.row_count_q);
     assert (u_orig.staged_q == u_mutant.staged_q);
+    assert (u_orig.loaded_q == u_mutant.loaded_q);
     assert (u_orig.active_q == u_mutant.active_q);
     assert (u_orig.beat_q == u_mutant.beat_q);
     assert (u_orig.frames_q == u_mutant.frames_q);
