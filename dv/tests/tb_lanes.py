@@ -31,6 +31,10 @@ SPACINGS = (2, 3, 4, 5)
 BURST_SENT = 20
 BURST_DROPPED_AT = 10
 
+# parser output to deparser slot_i, per stage, and deparser slot_i to first beat of an idle lane
+STAGE_CYCLES = 16
+SLOT_TO_BEAT = 13
+
 
 def lane_program(fw, stages):
     fw.xbar_select(0, setups.five_tuple_select())
@@ -43,6 +47,43 @@ def lane_program(fw, stages):
 def subnet_key(subnet):
     """TCAM value and mask of 10.0.<subnet>.0/24, the destination in key bits [63:32]."""
     return (0x0A000000 | subnet << 8) << 32, 0xFFFFFF00 << 32
+
+
+def lane_schedule(slots, beats, stages):
+    """First-beat and last-beat cycles of the frames of one lane with tready high, as the sink
+    sees them, from the cycles of their parser slots. beats[n] is 0 for a frame that is not sent,
+    whose first-beat cycle is its retire cycle. Also returns the frames held one cycle by the row
+    memory's port.
+
+    Every cycle here is one later than in the deparser, where a beat is loaded into the output
+    register a cycle ahead of the port and a header row is written a cycle ahead of the first beat
+    of an idle lane.
+    """
+    rows = [slot + STAGE_CYCLES * stages + SLOT_TO_BEAT for slot in slots]
+    starts, ends, delayed = [], [], []
+    last = None
+    hold = 0
+    for number, (row, count) in enumerate(zip(rows, beats)):
+        start = (row if last is None else max(last + 1, row)) + hold
+        hold = 0
+        if count <= 1 and hold_next(rows, number, start, last):
+            hold = 1
+            delayed.append(number + 1)
+        last = start + max(count, 1) - 1
+        starts.append(start)
+        ends.append(last)
+    return starts, ends, delayed
+
+
+def hold_next(rows, number, start, last):
+    """Whether a frame that ends in its start cycle would hold up the next one: it starts from the
+    row memory, the next row is still in the memory and another row is written in that cycle."""
+    if last is None or rows[number] >= last or number + 1 == len(rows):
+        return False
+    following = rows[number + 1]
+    # a next row written in the start cycle itself is a case the rule leaves open
+    assert following != start, f"frame {number + 1}: row written in the start cycle of frame {number}"
+    return following < start and start in rows[number + 2:]
 
 
 async def bring_up(dut, seed):
@@ -69,6 +110,7 @@ class Lane:
         self.maker = FrameMaker(seed)
         self.host = 0
         self.failures = []
+        self.stages = e.params["NUM_STAGES"]
 
     def frame(self, subnet):
         self.host = self.host % 250 + 1
@@ -97,6 +139,17 @@ class Lane:
             if frame.beats != beats:
                 self.failures.append(f"{name}: a frame left as {frame.beats} beats, not {beats}")
 
+    def check_schedule(self, slots, beats, frames, name):
+        """Compare the first and last beat of every sent frame with the lane rule, and return
+        the frames that the row memory's port holds up."""
+        starts, ends, delayed = lane_schedule([slot.cycle for slot in slots], beats, self.stages)
+        expected = [(start, end) for start, end, count in zip(starts, ends, beats) if count]
+        for number, (frame, (start, end)) in enumerate(zip(frames, expected)):
+            if (frame.sof_cycle, frame.eop_cycle) != (start, end):
+                self.failures.append(f"{name}: sent frame {number} in cycles {frame.sof_cycle} to {frame.eop_cycle}, "
+                                     f"expected {start} to {end}")
+        return delayed
+
     async def lone(self, beats):
         """EOP to first beat, and parser slot to first beat, of a lone frame on an idle lane."""
         subnet = SHAPES[beats][0]
@@ -110,7 +163,11 @@ class Lane:
             offsets.add(frames[0].sof_cycle - slots[0].cycle)
         assert len(latencies) == 1 and len(offsets) == 1, \
             f"lone {beats}-beat frames: latencies {latencies}, slot to first beat {offsets}"
-        return latencies.pop(), offsets.pop()
+        latency, offset = latencies.pop(), offsets.pop()
+        idle = STAGE_CYCLES * self.stages + SLOT_TO_BEAT
+        if offset != idle:
+            self.failures.append(f"lone {beats}-beat frame: parser slot to first beat {offset}, expected {idle}")
+        return latency, offset
 
 
 @cocotb.test()
@@ -127,7 +184,9 @@ async def frame_pairs(dut):
     EOPs are 3 or more cycles apart, so its slot leaves the parser exactly that many cycles
     after the first one's. At 2 cycles it may wait one cycle for the first frame's release read
     of the reorder store, or for the rule that pops a port at most every other cycle, so there
-    the bound is one cycle wider and the exact rule is checked against the parser slots.
+    the bound is one cycle wider. Both frames are also checked against the lane rule from their
+    parser slots. Every frame has two beats or more and is sent, so the row memory's port never
+    holds up a frame here.
     """
     e = await bring_up(dut, 51)
     lane = Lane(e, 51)
@@ -160,9 +219,8 @@ async def frame_pairs(dut):
             if spacing == 2 and not expected <= seen <= max(3, beats):
                 lane.failures.append(f"{name}: first beats in cycles {first} and {second}, {seen} apart, "
                                      f"expected {expected} to {max(3, beats)}")
-            if seen != max(slot_spacing, beats):
-                lane.failures.append(f"{name}: parser slots {slot_spacing} cycles apart, first beats {seen} "
-                                     f"apart, expected {max(slot_spacing, beats)}")
+            delayed = lane.check_schedule(slots, [beats, beats], frames, name)
+            assert not delayed, f"{name}: frames {delayed} held by the row memory"
 
     await e.finish()
     dut._log.info("beats spacing | first frame EOP to beat | second frame EOP to beat | first beats "
@@ -175,8 +233,15 @@ async def frame_pairs(dut):
 @cocotb.test()
 async def burst_with_drop(dut):
     """One port sends 21 two-beat frames back to back, the eleventh dropped by an action and the
-    others pushed to three beats: after the first frame the lane sends the 20 frames in order
-    with no idle cycle between them, also across the dropped frame, which sends no beat."""
+    others pushed to three beats. After the first frame the lane sends the frames in order with
+    no idle cycle between them, except that the dropped frame takes one cycle of the lane, and one
+    more when the row memory's port holds up the frame after it.
+
+    Every frame is checked against the lane rule from its parser slot. The frames arrive faster
+    than the lane sends them, so the dropped frame starts from the row memory with the next row
+    already there, and the parser slot cycles decide whether another row is written in the cycle
+    it is retired.
+    """
     e = await bring_up(dut, 52)
     lane = Lane(e, 52)
     latency, offset = await lane.lone(3)
@@ -198,20 +263,28 @@ async def burst_with_drop(dut):
     if frames[0].sof_cycle - eops[0] != latency:
         lane.failures.append(f"first frame {frames[0].sof_cycle - eops[0]} cycles from EOP to first beat, "
                              f"alone {latency}")
-    idle = []
-    for number in range(1, BURST_SENT):
-        before, frame = frames[number - 1], frames[number]
-        gap = frame.sof_cycle - before.eop_cycle - 1
-        idle.append(gap)
-        if gap:
-            lane.failures.append(f"sent frame {number}: last beat of the frame before in cycle {before.eop_cycle}, "
-                                 f"first beat in cycle {frame.sof_cycle}, expected {before.eop_cycle + 1}")
-        ready = slots_sent[number].cycle + offset
-        if frame.sof_cycle != max(before.eop_cycle + 1, ready):
-            lane.failures.append(f"sent frame {number}: first beat in cycle {frame.sof_cycle}, idle lane would "
-                                 f"start it in {ready}, the frame before ends in {before.eop_cycle}")
+    beats = [3] * len(subnets)
+    beats[BURST_DROPPED_AT] = 0
+    delayed = lane.check_schedule(slots, beats, frames, "burst")
+    assert delayed in ([], [BURST_DROPPED_AT + 1]), f"frames {delayed} held by the row memory"
+    held = bool(delayed)
+
+    # the conditions of the row memory's port, from the parser slots and the lane rule
+    rows = [slot.cycle + STAGE_CYCLES * lane.stages + SLOT_TO_BEAT for slot in slots]
+    starts, ends, _ = lane_schedule([slot.cycle for slot in slots], beats, lane.stages)
+    retire = starts[BURST_DROPPED_AT]
+    assert rows[BURST_DROPPED_AT] < ends[BURST_DROPPED_AT - 1], "the dropped frame does not start from the row memory"
+    assert rows[BURST_DROPPED_AT + 1] < retire, "the row after the dropped frame is not in the row memory"
+    written = [number for number, row in enumerate(rows) if row == retire]
+    expected_idle = [0] * (BURST_SENT - 1)
+    expected_idle[BURST_DROPPED_AT - 1] = 1 + held
+    idle = [frame.sof_cycle - before.eop_cycle - 1 for before, frame in zip(frames, frames[1:])]
+    if idle != expected_idle:
+        lane.failures.append(f"idle cycles between sent frames {idle}, expected {expected_idle}")
 
     await e.finish()
     dut._log.info("parser slots apart: %s", [b.cycle - a.cycle for a, b in zip(slots, slots[1:])])
-    dut._log.info("idle cycles between sent frames: %s", idle)
+    dut._log.info("dropped frame retired in cycle %d, rows of frames %s written then, next frame held: %s",
+                  retire, written, held)
+    dut._log.info("idle cycles between sent frames: %s, expected %s", idle, expected_idle)
     assert not lane.failures, "\n".join(lane.failures)
