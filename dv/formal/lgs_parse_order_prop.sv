@@ -193,6 +193,8 @@ module lgs_parse_order_prop
     if (rst_ni) begin
       cover (u_sva.track_read && u_sva.wait_q == WaitW'(WAIT_BOUND));
       cover (u_sva.track_read && u_sva.released_q[track_port] >= SeqW'(DEPTH));
+      cover (u_order.head_first[0] && !u_order.release_gnt[0] &&
+             (u_order.turn_gnt[0] & u_order.head_pick[0]) == '0);
     end
   end
 

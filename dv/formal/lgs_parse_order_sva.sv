@@ -41,6 +41,7 @@ module lgs_parse_order_sva
   logic             [  NumPorts-1:0][SeqW-1:0] released_q;
   logic             [NumEngines-1:0]           taken_q;
   lgs_parse_offer_t [NumEngines-1:0]           offer_q;
+  logic             [  NumPorts-1:0][SeqW-1:0] head_seq_q;
   logic                                        read_valid_q;
   logic             [     PortW-1:0]           read_port_q;
   logic             [           1:0]           ctrl_taken_q;
@@ -50,6 +51,7 @@ module lgs_parse_order_sva
       released_q   <= '0;
       taken_q      <= '0;
       offer_q      <= '0;
+      head_seq_q   <= '0;
       read_valid_q <= 1'b0;
       read_port_q  <= '0;
       ctrl_taken_q <= '0;
@@ -61,6 +63,7 @@ module lgs_parse_order_sva
       end
       taken_q      <= taken_i;
       offer_q      <= offer_i;
+      head_seq_q   <= head_seq_i;
       read_valid_q <= release_valid_i;
       read_port_q  <= release_port_i;
       ctrl_taken_q <= {ctrl_taken_q[0], ctrl_req_valid_i && ctrl_req_ready_i};
@@ -78,6 +81,7 @@ module lgs_parse_order_sva
   logic             write_ok;
   logic             taken_ok;
   logic             offer_hold_ok;
+  logic             head_first_ok;
 
   always_comb begin
     writer        = '0;
@@ -86,6 +90,7 @@ module lgs_parse_order_sva
     write_ok      = 1'b1;
     taken_ok      = 1'b1;
     offer_hold_ok = 1'b1;
+    head_first_ok = 1'b1;
     for (int p = 0; p < NumPorts; p++) begin
       writer = offer_i[op_i[p].engine];
       read_ok = read_ok && (!read[p] || op_i[p].addr == ReorderAddrW'(entry(released_q[p])));
@@ -99,6 +104,9 @@ module lgs_parse_order_sva
                                               op_i[offer_i[e].port].engine == EngineW'(e)));
       offer_hold_ok = offer_hold_ok &&
           (!offer_q[e].valid || taken_q[e] || offer_i[e] == offer_q[e]);
+      head_first_ok = head_first_ok &&
+          (!offer_q[e].valid || taken_q[e] || offer_q[e].seq != head_seq_q[offer_q[e].port] ||
+           read[offer_q[e].port] || taken_i[e]);
     end
   end
 
@@ -214,6 +222,12 @@ module lgs_parse_order_sva
   OrderTaken_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) taken_ok)
   else $error("%m: OrderTaken_A");
+
+  // an offer of the head frame is taken in the cycle after it is seen, unless its port is
+  // read in that cycle
+  OrderHeadFirst_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) head_first_ok)
+  else $error("%m: OrderHeadFirst_A");
 
   OrderTakenTwice_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !armed_q) (taken_i & taken_q) == '0)

@@ -96,6 +96,50 @@ module lgs_parse_order
     end
   end
 
+  // the head frame of a port is written ahead of the round-robin, because every release of
+  // the port waits for it. the compare leaves out the late release grant, which only gates
+  // the result
+  logic [NumPorts-1:0][NumEngines-1:0] head_offer;
+  logic [NumPorts-1:0][NumEngines-1:0] head_pick;
+  logic [NumPorts-1:0][   EngineW-1:0] head_idx;
+  logic [NumPorts-1:0]                 head_first;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      head_idx[p] = '0;
+      for (int e = NumEngines - 1; e >= 0; e--) begin
+        head_offer[p][e] = offer_i[e].valid && (offer_i[e].port == PortW'(p)) && !taken_q[e] &&
+            (offer_i[e].seq == head_q[p]);
+        if (head_offer[p][e]) head_idx[p] = EngineW'(e);
+      end
+      head_pick[p]  = head_offer[p] & (~head_offer[p] + 1'b1);
+      head_first[p] = head_offer[p] != '0;
+    end
+  end
+
+  logic [  NumPorts-1:0][NumEngines-1:0] turn_gnt;
+  logic [  NumPorts-1:0][   EngineW-1:0] turn_idx;
+  logic [  NumPorts-1:0][     AddrW-1:0] turn_addr;
+  logic [NumEngines-1:0][     AddrW-1:0] offer_addr;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      offer_addr[e] = offer_i[e].seq[AddrW-1:0];
+    end
+  end
+
+  // entry of the round-robin grant, taken from the one-hot grant to keep the index encode
+  // off the path into the finished flags
+  lgs_onehot_mux #(
+      .WIDTH  (AddrW),
+      .COUNT  (NumEngines),
+      .OUTPUTS(NumPorts)
+  ) u_turn_addr (
+      .select_i(turn_gnt),
+      .data_i  (offer_addr),
+      .data_o  (turn_addr)
+  );
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_write_arb
     lgs_rr_arb #(
         .N(NumEngines)
@@ -103,13 +147,16 @@ module lgs_parse_order
         .clk_i    (clk_i),
         .rst_ni   (rst_ni),
         .req_i    (write_req[p]),
-        .advance_i(write_take[p]),
-        .gnt_o    (write_gnt[p]),
-        .gnt_idx_o(write_idx[p])
+        .advance_i(write_take[p] && !head_first[p]),
+        .gnt_o    (turn_gnt[p]),
+        .gnt_idx_o(turn_idx[p])
     );
 
     assign write_take[p] = write_req[p] != '0;
-    assign write_addr[p] = offer_i[write_idx[p]].seq[AddrW-1:0];
+    assign write_gnt[p]  = head_first[p] ? (head_pick[p] & {NumEngines{!release_gnt[p]}}) :
+        turn_gnt[p];
+    assign write_idx[p] = head_first[p] ? head_idx[p] : turn_idx[p];
+    assign write_addr[p] = head_first[p] ? head_addr[p] : turn_addr[p];
   end
 
   always_comb begin
@@ -201,6 +248,16 @@ module lgs_parse_order
     end
   end
 
+  // a head offer that no release read holds back is written in the next cycle
+  logic [NumEngines-1:0] head_missed;
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      head_missed[e] = offer_i[e].valid && !taken_q[e] && !taken_d[e] &&
+          (offer_i[e].seq == head_q[offer_i[e].port]) && !release_gnt[offer_i[e].port];
+    end
+  end
+
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
     `LGS_ASSERT(WriteWindow_A, write_take[p] |-> write_ahead[p] < SeqW'(DEPTH), clk_i, !rst_ni)
     `LGS_ASSERT_NEVER(WriteBusy_A, write_take[p] && finished_q[p][write_addr[p]], clk_i, !rst_ni)
@@ -211,6 +268,7 @@ module lgs_parse_order
                     !rst_ni)
   `LGS_ASSERT_NEVER(ReleaseOnCtrl_A, take_release && take_ctrl, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(TakenTwice_A, (taken_d & taken_q) != '0, clk_i, !rst_ni)
+  `LGS_ASSERT_NEVER(HeadFirst_A, head_missed != '0, clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(TwoSlots_A, out_valid_q && ctrl_valid_q, clk_i, !rst_ni)
   `LGS_ASSERT_INIT(
       DepthFits_A,
