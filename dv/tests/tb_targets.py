@@ -8,8 +8,8 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lgsmodel import encoder as enc
 from lgsmodel import phv as P
 from lgsmodel import stage as S
-from lgsmodel.deparser import HDR_ID_BITS
-from lgsmodel.ingress import RX_FCS, RX_RUNT
+from lgsmodel.deparser import HDR_ID_BITS, TX_DROP_ACTION, TX_DROP_PARSE
+from lgsmodel.ingress import RX_FCS, RX_KEEP, RX_KEEP_LAST, RX_NO_EOP, RX_NO_SOP, RX_RUNT
 from lgsmodel.parser import parse
 from scapy.layers.inet import IP, UDP
 from scapy.layers.l2 import Ether
@@ -19,7 +19,7 @@ import setups
 from common import record_result
 from env import mac, regs
 from env.lgs import RSP_VALID, CommandFailed
-from env.monitor import FRAME_SLOTS
+from env.monitor import FRAME_SLOTS, SLOT_SCRUB
 from env.top import Env
 from env.traffic import FrameMaker
 from tests.cases import basic_graph as graph
@@ -1916,3 +1916,241 @@ async def commits_at_line_rate(dut):
                         "parse entry, so the frames of some epochs went unchecked")
     conclude(dut, "commits_at_line_rate", "commits at line rate", result, failures,
              latency_over("frames", latencies, stages))
+
+
+# A 100GbE port at 64 bytes needs 84 bytes of line time, 4.03 cycles, so every port leaves one
+# frame time in 124 idle (0.992 frames per cycle on four ports).
+IDLE_SLOT_EVERY = 124
+CONTROL_FRAMES_PER_PORT = 1500
+CONTROL_BAD_FRACTION = 0.1
+CONTROL_READ_SPACING = 250
+CONTROL_SCRUB_INTERVAL = 1000
+# a draw in which frames of one port go over the limit at two and at eight stages
+CONTROL_SEED = 17
+STAGE_CYCLES = 16
+# The traffic starts at a multiple of this many cycles after reset in every build, because the
+# bring-up takes longer with more stages and the builds must see the same arrival pattern.
+TRAFFIC_ALIGN = 768
+
+# the receive drop reason of each MAC-level bad frame
+MAC_DROP_REASONS = {"runt": RX_RUNT, "fcs": RX_FCS, "keep_hole": RX_KEEP, "keep_gap_last": RX_KEEP_LAST,
+                    "keep_zero_last": RX_KEEP_LAST, "no_sop": RX_NO_SOP, "sop_inside": RX_NO_EOP}
+
+
+def stage_latency_limit(stages):
+    """The limit of eight stages, less the 16 cycles of each stage fewer."""
+    return LATENCY_LIMIT - STAGE_CYCLES * (8 - stages)
+
+
+def paced_port(rng, templates, builders, count, bad_fraction):
+    """(kind, beats, gap after) of one port: 64-byte eight-step frames on a grid of four-cycle
+    slots, every IDLE_SLOT_EVERY-th slot idle, and with `bad_fraction` a frame replaced by one
+    drawn uniformly from the MAC-level bad frames and `builders`. A bad frame of three beats
+    takes two slots.
+
+    Every port draws the same grid, so the ports send in step.
+    """
+    kinds = mac.MALFORMED_KINDS + tuple(builders)
+    placed = []
+    slot = 0
+    for _ in range(count):
+        kind = "good"
+        frame = rng.choice(templates)
+        if rng.random() < bad_fraction:
+            kind = rng.choice(kinds)
+            if kind in builders:
+                frame = builders[kind](rng)
+        beats = mac.malformed(kind, frame, rng) if kind in mac.MALFORMED_KINDS else mac.good(frame)
+        slots = -(-len(beats) // 2)
+        while any((slot + k) % IDLE_SLOT_EVERY == IDLE_SLOT_EVERY - 1 for k in range(slots)):
+            slot += 1
+        placed.append((kind, beats, slot))
+        slot += slots
+    items = []
+    for (kind, beats, start), (_, _, following) in zip(placed, placed[1:] + [(None, None, None)]):
+        gap = 0 if following is None else LINE_RATE_CYCLES * (following - start) - len(beats)
+        items.append((kind, beats, gap))
+    return items
+
+
+async def control_reads(e, rng, stop, reads, calls):
+    """OpRegRead of stateful array 0 or OpCounterRead without clear, stage by stage in turn, about
+    every CONTROL_READ_SPACING cycles until stop is set; each response is checked against the
+    model at the place of its control slot. `calls` gets the first and the last cycle of each."""
+    stages = e.params["NUM_STAGES"]
+    indices = sorted({MISS_DATA, TCAM_DATA, *range(1, 16)})
+    due = e.harness.cycle
+    number = 0
+    while True:
+        due += rng.randint(CONTROL_READ_SPACING * 4 // 5, CONTROL_READ_SPACING * 6 // 5)
+        await e.harness.cycles(max(0, due - e.harness.cycle))
+        if stop["now"]:
+            return
+        stage, index = number % stages, rng.choice(indices)
+        number += 1
+        kind = "reg_read" if rng.random() < 0.5 else "counter_read"
+        start = e.harness.cycle
+        try:
+            if kind == "reg_read":
+                await e.lgs.reg_read(stage, 0, index)
+            else:
+                await e.lgs.counter_read(stage, index)
+            reads[kind][stage] += 1
+            calls.append((start, e.harness.cycle, kind, stage))
+        except CommandFailed as failure:
+            e.scoreboard.error(f"control read of stage {stage} index {index}: {failure}")
+
+
+@cocotb.test()
+async def latency_line_rate_control_reads(dut):
+    """Four ports in step, each a 64-byte eight-step frame every four cycles with one frame time
+    in 124 idle (0.992 frames per cycle), 6,000 frames, one in ten a MAC-level bad frame or an
+    eight-step frame that ends in a parse error, through every stage with the traffic manager
+    always ready. Firmware reads a stateful word or a counter about every 250 cycles and the
+    scrubber runs every 1,000 cycles.
+
+    Every good eight-step frame leaves within 200 cycles of its accepted EOP at eight stages, 16
+    cycles less for each stage fewer, every bad frame is counted once under its reason or code,
+    and every frame out matches the model.
+    """
+    e, templates = await bring_up_eight_steps(dut, CONTROL_SEED, 400000)
+    stages = e.params["NUM_STAGES"]
+    limit = stage_latency_limit(stages)
+    rng = random.Random(CONTROL_SEED)
+    builders = error_builders(e.model.config.parser(1))
+    ports = [paced_port(rng, templates, builders, CONTROL_FRAMES_PER_PORT, CONTROL_BAD_FRACTION)
+             for _ in range(4)]
+
+    # traffic, control reads and scrub slots
+    await e.harness.cycles(-e.harness.cycle % TRAFFIC_ALIGN)
+    await e.lgs.write(regs.SCRUB_INTERVAL, CONTROL_SCRUB_INTERVAL)
+    reads = {"reg_read": [0] * stages, "counter_read": [0] * stages}
+    calls = []
+    stop = {"now": False}
+    first_cycle = e.harness.cycle
+    reader = cocotb.start_soon(control_reads(e, random.Random(CONTROL_SEED + 1), stop, reads, calls))
+    for port, items in enumerate(ports):
+        for _, beats, gap in items:
+            e.sources[port].send(beats, gap=gap)
+    e.harness.extend(LINE_RATE_CYCLES * 2 * CONTROL_FRAMES_PER_PORT + 100000)
+    for source in e.sources:
+        await source.wait_idle()
+    last_cycle = e.harness.cycle
+    stop["now"] = True
+    await reader
+    await e.lgs.write(regs.SCRUB_INTERVAL, 0)
+    rx, perr, tx = await settle(e)
+
+    # egress frames lane by lane, in the order of the scoreboard's matches
+    rows = {lane: [] for lane in range(4)}
+    measured = {lane: [entry for entry in e.scoreboard.latency if entry[1] == lane] for lane in range(4)}
+    for lane, sink in enumerate(e.sinks):
+        for (pkt_id, _, value), frame in zip(measured[lane], sink.frames):
+            pkt = e.model.packets[pkt_id]
+            parsed = parse(e.model.config.parser(pkt.epoch & 1), pkt.frame, lane)
+            rows[lane].append({"good": (parsed.steps, parsed.perr) == (8, P.PERR_NONE),
+                               "eop": e.scoreboard.eop_cycle[pkt_id], "first": frame.sof_cycle,
+                               "last": frame.eop_cycle, "latency": value})
+    good = [row for lane in rows.values() for row in lane if row["good"]]
+    values = [row["latency"] for row in good]
+    histogram = {}
+    for value in values:
+        histogram[value] = histogram.get(value, 0) + 1
+
+    # each good frame over the limit with the frames before and after it on its lane, the frames
+    # of the other ports with the same EOP cycle, the bad frames that the ports received around
+    # its EOP and the control reads from its EOP to its first beat
+    by_eop = {}
+    for lane, lane_rows in rows.items():
+        for row in lane_rows:
+            by_eop.setdefault(row["eop"], {})[lane] = row["latency"]
+    received = [list(zip(source.eop_cycles, [item[0] for item in items]))
+                for source, items in zip(e.sources, ports)]
+
+    def fields(row):
+        return row and {key: row[key] for key in ("good", "eop", "first", "last", "latency")}
+
+    over = []
+    for lane, lane_rows in rows.items():
+        for n, row in enumerate(lane_rows):
+            if not row["good"] or row["latency"] <= limit:
+                continue
+            window = (row["eop"] - 12 * LINE_RATE_CYCLES, row["eop"] + 2 * LINE_RATE_CYCLES)
+            over.append({"port": lane, "eop": row["eop"], "first_beat": row["first"], "latency": row["latency"],
+                         "before": fields(lane_rows[n - 1] if n else None),
+                         "after": fields(lane_rows[n + 1] if n + 1 < len(lane_rows) else None),
+                         "same_eop": {port: value for port, value in by_eop[row["eop"]].items() if port != lane},
+                         "bad_frames_around": [(port, cycle, kind) for port in range(4)
+                                               for cycle, kind in received[port]
+                                               if kind != "good" and window[0] <= cycle <= window[1]],
+                         "reads": [call for call in calls if call[1] >= row["eop"] and call[0] <= row["first"]]})
+    over.sort(key=lambda late: late["eop"])
+
+    # expected counts from the draw
+    drawn = {kind: [sum(1 for item in items if item[0] == kind) for items in ports]
+             for kind in ("good",) + mac.MALFORMED_KINDS + tuple(EIGHT_STEP_ERRORS)}
+    good_sent = [drawn["good"][port] + drawn["sop_inside"][port] for port in range(4)]
+    forwarded = [sum(drawn[kind][port] for kind, (_, _, slot) in EIGHT_STEP_ERRORS.items() if slot != P.SLOT_DROP)
+                 for port in range(4)]
+    tokens = [sum(drawn[kind][port] for kind, (_, _, slot) in EIGHT_STEP_ERRORS.items() if slot == P.SLOT_DROP)
+              for port in range(4)]
+    scrubs = sum(1 for slot in e.monitor.slots if slot.kind == SLOT_SCRUB)
+    result = {"stages": stages, "limit": limit, "seed": CONTROL_SEED, "frames": 4 * CONTROL_FRAMES_PER_PORT,
+              "traffic_cycles": last_cycle - first_cycle, "first_cycle": first_cycle,
+              "kinds_drawn": {kind: sum(counts) for kind, counts in drawn.items()},
+              "egress_per_lane": [len(sink.frames) for sink in e.sinks],
+              "reads_per_stage": reads, "scrub_slots": scrubs,
+              "ingress_stalls": sum(source.stalls for source in e.sources),
+              "lane_order_errors": lane_order_errors(e),
+              "latency_eight_steps": {**latency_figures(values), "over_limit": len(over)} if values else None,
+              "latency_histogram": dict(sorted(histogram.items())),
+              "over_limit": over[:100]}
+
+    failures = list(e.scoreboard.errors[:10])
+    if any(result["lane_order_errors"]):
+        failures.append(f"frames out of port order: {result['lane_order_errors']}")
+    if result["ingress_stalls"]:
+        failures.append(f"ingress tready withdrawn for {result['ingress_stalls']} beats")
+    for port in range(4):
+        expected = [0] * regs.RX_REASONS
+        for kind, reason in MAC_DROP_REASONS.items():
+            expected[reason] += drawn[kind][port]
+        if len(e.sources[port].eop_cycles) != len(ports[port]):
+            failures.append(f"port {port}: {len(e.sources[port].eop_cycles)} tlast beats accepted for "
+                            f"{len(ports[port])} frames sent")
+        counted = [rx[(port, reason)] for reason in range(regs.RX_REASONS)]
+        if counted != expected:
+            failures.append(f"RX_DROP[{port}] = {counted} for {expected} by the bad frames drawn")
+        if [tx[(port, TX_DROP_PARSE)], tx[(port, TX_DROP_ACTION)]] != [tokens[port], 0]:
+            failures.append(f"TX_DROP[{port}] = {[tx[(port, TX_DROP_PARSE)], tx[(port, TX_DROP_ACTION)]]} "
+                            f"for {tokens[port]} drop tokens")
+        out = len(e.sinks[port].frames)
+        if out != good_sent[port] + forwarded[port] or len(rows[port]) != out:
+            failures.append(f"lane {port}: {out} frames out, {len(rows[port])} matched, for {good_sent[port]} good "
+                            f"frames and {forwarded[port]} that their parse error punts or forwards")
+    for kind, (_, code, _) in EIGHT_STEP_ERRORS.items():
+        if perr[code] != sum(drawn[kind]):
+            failures.append(f"PERR[{code}] = {perr[code]} for {sum(drawn[kind])} {kind} frames")
+    if len(values) != sum(good_sent):
+        failures.append(f"latency of {len(values)} of {sum(good_sent)} good eight-step frames measured")
+    expected_reads = (last_cycle - first_cycle) // (2 * CONTROL_READ_SPACING)
+    if sum(map(sum, reads.values())) < expected_reads or not all(map(sum, reads.values())):
+        failures.append(f"control reads per stage {reads} in {last_cycle - first_cycle} cycles of traffic")
+    if scrubs < (last_cycle - first_cycle) // (2 * CONTROL_SCRUB_INTERVAL):
+        failures.append(f"{scrubs} scrub slots in {last_cycle - first_cycle} cycles of traffic")
+
+    late = []
+    if over:
+        cases = []
+        for late_frame in over[:8]:
+            text = f"port {late_frame['port']} EOP {late_frame['eop']} first beat {late_frame['first_beat']} " \
+                   f"({late_frame['latency']})"
+            before = late_frame["before"]
+            if before is not None:
+                text += (f", {'good' if before['good'] else 'parse error'} frame before it EOP {before['eop']} "
+                         f"beats {before['first']} to {before['last']} ({before['latency']})")
+            cases.append(text)
+        late.append(f"{len(over)} of {len(values)} good eight-step frames over {limit} cycles, latency "
+                    f"{min(values)} to {max(values)}: " + "; ".join(cases))
+    conclude(dut, "latency_line_rate_control_reads", "eight-step latency with control reads", result, failures,
+             late)

@@ -57,3 +57,8 @@ def test_sim_speed():
                                       "jumbo_mix_eight_step_latency", "commits_at_line_rate"])
 def test_eight_step_latency(testcase):
     run_top("tb_targets", "top_s8", testcase=testcase)
+
+
+@pytest.mark.parametrize("build", ["top_s2", pytest.param("top_s8", marks=LONG)])
+def test_latency_line_rate_control_reads(build):
+    run_top("tb_targets", build, testcase="latency_line_rate_control_reads")
