@@ -242,17 +242,37 @@ module lgs_parse
       .perr_evt_o  (arb_perr_evt)
   );
 
-  // checksum sums over the finished image
+  // checksum sums over the finished image. the sent bytes and the region requests are taken
+  // from the store read data in the cycle in which the arbiter registers the slot
+  lgs_slot_kind_e [NumPorts-1:0]                 store_kind;
+  logic           [NumPorts-1:0]                 store_epoch;
+  logic           [NumPorts-1:0][NumHeaders-1:0] store_hdr_valid;
+  lgs_csum_info_t [NumPorts-1:0]                 store_csum;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_store_csum
+    assign store_kind[p]      = store_rdata[p].kind;
+    assign store_epoch[p]     = store_rdata[p].epoch;
+    assign store_hdr_valid[p] = store_rdata[p].hdr_valid;
+    assign store_csum[p]      = store_rdata[p].csum;
+  end
+
   lgs_parse_csum u_csum (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .time_i    (time_q),
-      .cfg_i     (cfg_i),
-      .commit_i  (commit_i),
-      .slot_i    (arb_slot),
-      .perr_evt_i(arb_perr_evt),
-      .slot_o    (slot_o),
-      .perr_evt_o(perr_evt_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .time_i           (time_q),
+      .cfg_i            (cfg_i),
+      .commit_i         (commit_i),
+      .out_valid_i      (out_valid),
+      .out_port_i       (out_port),
+      .ctrl_valid_i     (ctrl_valid),
+      .store_kind_i     (store_kind),
+      .store_epoch_i    (store_epoch),
+      .store_hdr_valid_i(store_hdr_valid),
+      .store_csum_i     (store_csum),
+      .slot_i           (arb_slot),
+      .perr_evt_i       (arb_perr_evt),
+      .slot_o           (slot_o),
+      .perr_evt_o       (perr_evt_o)
   );
 
   // every admitted frame holds exactly one context until its result is captured

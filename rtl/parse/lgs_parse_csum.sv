@@ -4,21 +4,32 @@ module lgs_parse_csum
   import lgs_pkg::*;
   import lgs_parse_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic          [TimeW-1:0] time_i,
-    input  lgs_cfg_wr_t               cfg_i,
-    input  lgs_commit_t               commit_i,
-    input  lgs_slot_t                 slot_i,
-    input  lgs_perr_evt_t             perr_evt_i,
-    output lgs_slot_t                 slot_o,
-    output lgs_perr_evt_t             perr_evt_o
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic        [TimeW-1:0] time_i,
+    input lgs_cfg_wr_t             cfg_i,
+    input lgs_commit_t             commit_i,
+
+    // store read data of the release that the arbiter registers in this cycle
+    input logic                                          out_valid_i,
+    input logic           [   PortW-1:0]                 out_port_i,
+    input logic                                          ctrl_valid_i,
+    input lgs_slot_kind_e [NumPorts-1:0]                 store_kind_i,
+    input logic           [NumPorts-1:0]                 store_epoch_i,
+    input logic           [NumPorts-1:0][NumHeaders-1:0] store_hdr_valid_i,
+    input lgs_csum_info_t [NumPorts-1:0]                 store_csum_i,
+
+    // arbiter output register
+    input  lgs_slot_t     slot_i,
+    input  lgs_perr_evt_t perr_evt_i,
+    output lgs_slot_t     slot_o,
+    output lgs_perr_evt_t perr_evt_o
 );
 
   localparam int unsigned Banks = 2;
   localparam int unsigned IdsPerEntry = CfgDataW / HdrIdW;
   localparam int unsigned IdEntries = ImageBytes / IdsPerEntry;
-  localparam int unsigned Depth = CsumRegionLatency + 1;
+  localparam int unsigned Depth = CsumRegionLatency;
 
   typedef logic [ImageBytes-1:0][HdrIdW-1:0] hdr_map_t;
 
@@ -59,27 +70,48 @@ module lgs_parse_csum
     end
   end
 
-  // sent bytes and region requests of the arriving slot
-  hdr_map_t                     map;
+  // released entry, by an and-or over the decoded port
+  logic           [              NumPorts-1:0] port_sel;
+  logic           [$bits(lgs_slot_kind_e)-1:0] kind;
+  logic                                        epoch;
+  logic           [            NumHeaders-1:0] hdr_valid;
+  lgs_csum_info_t                              csum;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    assign port_sel[p] = out_valid_i && !ctrl_valid_i && (out_port_i == PortW'(p));
+  end
+
+  always_comb begin
+    kind      = '0;
+    epoch     = 1'b0;
+    hdr_valid = '0;
+    csum      = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      kind |= store_kind_i[p] & {$bits(lgs_slot_kind_e) {port_sel[p]}};
+      epoch |= store_epoch_i[p] && port_sel[p];
+      hdr_valid |= store_hdr_valid_i[p] & {NumHeaders{port_sel[p]}};
+      csum |= store_csum_i[p] & {$bits(lgs_csum_info_t) {port_sel[p]}};
+    end
+  end
+
+  // sent bytes and region requests, a cycle ahead of the slot
   logic        [ImageBytes-1:0] sent;
   logic        [ImageBytes-1:0] sent_q;
   logic                         frame;
   region_req_t [CsumLevels-1:0] req;
   region_req_t [CsumLevels-1:0] req_q;
 
-  assign map   = map_bank_q[slot_i.meta.epoch];
-  assign frame = slot_i.meta.kind inside {SlotPkt, SlotDrop, SlotPunt};
+  assign frame = lgs_slot_kind_e'(kind) inside {SlotPkt, SlotDrop, SlotPunt};
 
   always_comb begin
     for (int unsigned k = 0; k < ImageBytes; k++) begin
-      sent[k] = slot_i.meta.hdr_valid[map[k]];
+      sent[k] = hdr_valid[map_bank_q[epoch][k]];
     end
     for (int unsigned level = 0; level < CsumLevels; level++) begin
-      req[level].valid = frame && (slot_i.meta.csum[level].l4_kind != L4None);
-      req[level].start = slot_i.meta.csum[level].l4_off;
-      req[level].skip = slot_i.meta.csum[level].l4_off
-                        + ((slot_i.meta.csum[level].l4_kind == L4Tcp) ? 8'd16 : 8'd6);
-      req[level].addr_sum = slot_i.meta.csum[level].l4_sum;
+      req[level].valid = frame && (csum[level].l4_kind != L4None);
+      req[level].start = csum[level].l4_off;
+      req[level].skip = csum[level].l4_off + ((csum[level].l4_kind == L4Tcp) ? 8'd16 : 8'd6);
+      req[level].addr_sum = csum[level].l4_sum;
     end
   end
 
@@ -112,14 +144,14 @@ module lgs_parse_csum
     end
   end
 
-  // region sums of every level from its l4 header on, over the sent bytes
+  // region sums of every level from its l4 header on, over the sent bytes of the slot
   logic [ImageBytes-1:0][ 7:0] image;
   logic [CsumLevels-1:0]       sum_valid;
   logic [CsumLevels-1:0][15:0] l4_sum;
 
   // a w container holds its lowest image byte in its most significant bits
   for (genvar k = 0; k < ImageBytes; k++) begin : g_image
-    assign image[k] = held_q[0].slot.phv.w[k/4][31-8*(k%4)-:8];
+    assign image[k] = slot_i.phv.w[k/4][31-8*(k%4)-:8];
   end
 
   for (genvar level = 0; level < CsumLevels; level++) begin : g_level
@@ -147,6 +179,32 @@ module lgs_parse_csum
 
   assign perr_evt_o = held_q[Depth-1].perr_evt;
 
+`ifndef SYNTHESIS
+  // mask and requests of the slot that the arbiter registered, as its own fields give them
+  logic        [ImageBytes-1:0] slot_sent;
+  region_req_t [CsumLevels-1:0] slot_req;
+
+  always_comb begin
+    for (int unsigned k = 0; k < ImageBytes; k++) begin
+      slot_sent[k] = slot_i.meta.hdr_valid[map_bank_q[slot_i.meta.epoch][k]];
+    end
+    for (int unsigned level = 0; level < CsumLevels; level++) begin
+      slot_req[level].valid = (slot_i.meta.kind inside {SlotPkt, SlotDrop, SlotPunt}) &&
+          (slot_i.meta.csum[level].l4_kind != L4None);
+      slot_req[level].start = slot_i.meta.csum[level].l4_off;
+      slot_req[level].skip = slot_i.meta.csum[level].l4_off +
+          ((slot_i.meta.csum[level].l4_kind == L4Tcp) ? 8'd16 : 8'd6);
+      slot_req[level].addr_sum = slot_i.meta.csum[level].l4_sum;
+      if (!slot_req[level].valid) begin
+        slot_req[level]       = req_q[level];
+        slot_req[level].valid = 1'b0;
+      end
+    end
+  end
+`endif
+
+  `LGS_ASSERT(SentOfSlot_A, sent_q == slot_sent, clk_i, !rst_ni)
+  `LGS_ASSERT(ReqOfSlot_A, req_q == slot_req, clk_i, !rst_ni)
   for (genvar level = 0; level < CsumLevels; level++) begin : g_level_assert
     `LGS_ASSERT(SumAligned_A,
                 sum_valid[level] == ((held_q[Depth-1].slot.meta.kind inside

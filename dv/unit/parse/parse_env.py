@@ -16,9 +16,9 @@ WORD_BYTES = 64
 CREDITS = 64
 CSUM_LATENCY = int(re.search(r"CsumRegionLatency\s*=\s*(\d+)",
                              (sim.RTL / "pkg" / "lgs_pkg.sv").read_text()).group(1))
-# a control request reaches slot_o after the order leaf, the output arbiter, the region sums
-# and the output register
-CTRL_LATENCY = 3 + CSUM_LATENCY + 1
+# a control request reaches slot_o after the order leaf, the store read cycle, the output
+# arbiter and the region sums, which start on the arbiter's register
+CTRL_LATENCY = 3 + CSUM_LATENCY
 FETCH_LATENCY = 2
 DESC_W = 23
 PORT_W = 2

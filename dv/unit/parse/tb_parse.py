@@ -10,7 +10,8 @@ from scapy.layers.vxlan import VXLAN
 from scapy.packet import Raw
 
 import parse_graphs as g
-from parse_env import CFG_POLICY, EPOCH_LAG, ParseEnv, cfg_beat, reset_config
+from parse_env import (CFG_POLICY, CSUM_LATENCY, CTRL_LATENCY, EPOCH_LAG, ParseEnv, cfg_beat,
+                       reset_config)
 from parse_model import (CLS_W, IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BUDGET,
                          PERR_LEN_MATCH, PERR_LEN_MIN, PERR_MISS, PERR_NONE, PERR_STACK,
                          PERR_TRUNC, POLICY_CONTINUE, POLICY_CPU, POLICY_DROP, SLOT_DROP,
@@ -18,6 +19,11 @@ from parse_model import (CLS_W, IP_NONE, IP_V4, L4_NONE, L4_TCP, L4_UDP, PERR_BU
                          region_sum)
 
 MIN_FRAME = 60
+
+# a lone 8-step frame takes the window fetch and first key cycle, eight steps of three cycles,
+# the extract pipeline and context write, the offer and store write, the release decision,
+# store read and output arbiter, then the region sums
+LONE_LATENCY = 4 + 8 * 3 + 3 + 2 + 3 + CSUM_LATENCY
 
 def pad(pkt, length=MIN_FRAME):
     data = bytes(pkt)
@@ -269,19 +275,25 @@ async def test_throughput(dut):
 
 @cocotb.test()
 async def test_latency(dut):
-    """Pop-to-slot latency of a lone 8-step frame."""
+    """Pop-to-slot cycles of a lone 8-step frame and of a lone control slot after acceptance."""
     env = ParseEnv(dut, seed=16)
     await env.setup(g.chain_config(8))
     rng = random.Random(16)
     for i in range(8):
         env.add_frame(i % 4, bytes(rng.getrandbits(8) for _ in range(64)))
         await env.drain(2000)
+    env.ctrl_latency = None
+    env.send_ctrl(False, 2, 1, 0, 0, 3, 0x5A5A)
+    for _ in range(100):
+        if env.ctrl_results:
+            break
+        await FallingEdge(dut.clk_i)
     env.check()
     lat = [x for _, _, _, x in env.results]
-    dut._log.info(f"8-step latency {lat}")
-    # 36 cycles up to the output arbiter's pick, and three more for the store write, the
-    # release decision and the store read
-    assert max(lat) <= 39, f"latency {max(lat)} cycles"
+    ctrl = [c - a for (c, _), a in zip(env.ctrl_results, env.ctrl_accepts)]
+    dut._log.info(f"8-step latency {lat}, control slot latency {ctrl}")
+    assert lat == [LONE_LATENCY] * 8, f"latency {lat}, expected {LONE_LATENCY}"
+    assert ctrl == [CTRL_LATENCY], f"control slot latency {ctrl}, expected {CTRL_LATENCY}"
 
 
 @cocotb.test()
