@@ -429,7 +429,105 @@ parsed was reviewed with the requirements and the changed plan only.
        descriptor bypass and the direct start of an idle lane later took
        5 cycles off the fixed path, and the dispatcher's decision on the
        port's head register and the first beat of an idle lane in the cycle
-       its row arrives 2 more. The bounds now total 202 cycles, and the
-       deparser line is set by the payload reads of the lane.
+       its row arrives 2 more, and the fixes of DR25 another 2. The bounds
+       total 200 cycles, and the deparser line is set by the payload reads of
+       the lane.
      - top level ``tb_targets.latency_eight_step_three_ports`` at eight
        stages; proof ``parse_order`` of ``make formal``
+
+Latency review
+--------------
+
+With every wait of the parser format's latency budget at its bound the block
+took 202 cycles at eight stages, and a frame whose header row arrived as its
+lane sent the last beat of the frame before lost 3 more. The change below was
+reviewed against the requirements and the changed plan only, by working
+concrete cases through the rules of the parser and deparser formats. The
+review found the further cases DR28 to DR32, which the change does not remove.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR25
+     - Four ports at 0.992 frames per cycle with eight-step frames of 64 bytes,
+       one frame in ten bad, firmware reads and scrub slots. A frame whose
+       waits all reach their bounds takes 201 cycles, and the next frame of its
+       port, whose row arrives as the lane sends the last beat of the first,
+       starts 3 cycles after the lane is free (202).
+     - high
+     - The input port checks a frame on its input pins and presents the
+       descriptor in the cycle after the EOP. The parser forms the sent bytes
+       and region requests from the reorder store's read data, so the slot
+       leaves one cycle earlier. A lane starts a frame in the cycle after the
+       last beat of the frame before, from its row input, its row memory or a
+       row held in its header register. The bounds total 200 cycles.
+     - top level ``tb_targets.latency_line_rate_control_reads`` at eight
+       stages and its two-stage form in ``make test``, ``tb_lanes.frame_pairs``
+       and ``tb_lanes.burst_with_drop``; port_in ``descriptor_after_eop``,
+       deparse ``lane_start_rule``; regression mutants R12 and R14
+   * - DR26
+     - A command's control slot and a scrub slot accepted in consecutive
+       cycles both fall into the release wait of one frame, which then waits 5
+       cycles against the 4 of the budget (201).
+     - medium
+     - The control unit presents a control or scrub request no sooner than
+       five cycles after the one before it was accepted.
+     - ctrl ``test_slot_spacing``; regression mutant R13
+   * - DR27
+     - Two engines offer frames of one port in the cycle of a release read,
+       the port's head frame among them, and the round-robin picks the
+       younger frame. The head frame, for which every release of the port
+       waits, is written two cycles late (201, 202 with a third offer).
+     - medium
+     - The head frame's offer is written ahead of the round-robin, so it
+       waits at most the one cycle of a release read.
+     - parse ``tb_parse_order``; proof ``parse_order``; regression mutant
+       R11
+   * - DR28
+     - An eight-step frame of more than 64 bytes has a window of two to four
+       words. Each further word adds a fixed cycle, and the refusal bound of
+       the port buffer gives it two more cycles of wait, so with every wait at
+       its bound the frame takes 203, 206 or 209 cycles.
+     - high
+     - None. The budget holds for frames whose window is one word, and the
+       miss is listed as a known issue.
+     - not covered by a test
+   * - DR29
+     - Two frames of different ports are placed in one engine (the engine
+       with the fewest contexts, the lower one on a tie). The second window
+       fetch waits until the first is granted, so its refusal wait grows by 4
+       cycles (204), and by 12 with four ports.
+     - medium
+     - None, listed as a known issue.
+     - not covered by a test
+   * - DR30
+     - All four ports present at once and the first port's next frame ends
+       its EOP four cycles later, while the others end theirs five cycles
+       later. The next descriptor is presented only after the first frame's
+       pop, and round-robin then serves the three other ports first, so the
+       frame waits 6 cycles from EOP to pop against 5 (201). A model of the
+       dispatch rules gave this in 23 of 3,000 random arrival phases.
+     - medium
+     - None, listed as a known issue.
+     - not covered by a test
+   * - DR31
+     - A finished frame of one port waits in its engine's output register
+       behind an offer of another port that waits for its store, so its store
+       write is 2 to 3 cycles late (202 to 203).
+     - medium
+     - None, listed as a known issue.
+     - not covered by a test
+   * - DR32
+     - A 64-byte frame follows a frame of 1,500 bytes on its own lane. It
+       cannot be sent before the long frame's 47 beats, so it takes at least
+       226 cycles with no other wait.
+     - low
+     - None, because a lane sends one beat per cycle. The limit is stated
+       for frames that do not wait behind a longer frame of their own lane.
+     - top level ``tb_targets.jumbo_mix_eight_step_latency``

@@ -480,10 +480,15 @@ frame per cycle into the reorder store of the frame's port. The store has 64
 entries per port, and a frame's entry is given by the low six bits of its
 8-bit sequence number. Because a port is not admitted while 64 of its frames
 are in flight, the entry of a finished frame is always free. A port's store
-takes one write in every cycle in which it is not read for a release, and
-engines with frames for the same port are served round-robin. The arbiter
-decides each release one cycle before the store is read, so a write never
-waits more than one cycle for a release read.
+takes one write in every cycle in which it is not read for a release. An
+engine that offers the port's head frame is served first, because every
+release of the port waits for that frame, and the other engines with frames
+for the same port are served round-robin. The arbiter decides each release
+one cycle before the store is read and never releases one port in two
+consecutive cycles. The head frame is therefore written in the cycle after
+the later of its offer and the release read of the frame before it, so it
+waits one cycle only when it is offered in the cycle in which that release is
+decided.
 
 The output arbiter releases the frames of each port in sequence order, which
 is their order of admission. A port can release its head frame once that
@@ -498,12 +503,14 @@ Control and scrub slots are placed between released frames. A control or scrub
 request on ``ctrl_req_*`` is accepted in the cycle it is presented
 (``ctrl_req_ready_o`` is asserted from the second cycle after reset on), no
 frame is released in that cycle, and the slot appears on ``slot_o``
-``CsumRegionLatency + 4`` cycles later (6 cycles), ahead of any frame whose
-release has not been decided yet. Its slot is built as follows: ``kind`` is
-``SlotScrub`` when ``scrub`` is set and ``SlotCtrl`` otherwise, ``meta.ctrl``
-holds the request's stage, op, array, clear and index with ``status = StOk``,
-W0 to W7 hold the operand (W0 = operand bits 31:0), and every other field
-except ``ts_pipe`` is zero.
+``CsumRegionLatency + 3`` cycles later (5 cycles), ahead of any frame whose
+release has not been decided yet. The control unit presents its next request no
+sooner than five cycles after this one is accepted, so the release of a frame
+is held back by at most one control or scrub slot. Its slot is built as
+follows: ``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl``
+otherwise, ``meta.ctrl`` holds the request's stage, op, array, clear and index
+with ``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0), and
+every other field except ``ts_pipe`` is zero.
 
 A port releases nothing while its head frame is still being parsed. When the
 head frame parses N cycles longer than the frames behind it, the releases of
@@ -552,23 +559,25 @@ Capacity and latency
 
 The run and field extracts, the address sums and the placement into the PHV
 follow the use cycle in a pipeline of four more cycles that does not hold up
-the next step. After the output arbiter, one cycle finds the sent bytes of the
-slot, and the region sums of both checksum levels then take
+the next step. The sent bytes of a released frame and its region requests are
+formed from the store's read data in the cycle in which the output arbiter
+registers the slot, and the region sums of both checksum levels then take
 ``CsumRegionLatency`` cycles with the address sums added among their words.
 
 The latency limit of the block is 200 cycles from the accepted EOP to the first
 egress beat for frames of at most eight steps, at eight stages. The path
 starts in cycle ``E``, in which the ``tlast`` beat is accepted. The input port
-checks the frame in cycle ``E + 1`` and presents its descriptor on ``desc_i``
-in cycle ``E + 2``, from a register that a frame finding its descriptor FIFO
+checks the frame in that cycle and presents its descriptor on ``desc_i`` in
+cycle ``E + 1``, from a register that a frame finding its descriptor FIFO
 empty enters directly. The lines below give the fixed part of each step and
-the bound of each wait. A lone eight-step frame of 64 bytes on an idle lane
-takes the fixed lines only, 183 cycles at eight stages.
+the bound of each wait for a frame whose window is one buffer word (at most 64
+bytes). A lone eight-step frame of 64 bytes on an idle lane takes the fixed
+lines only, 181 cycles at eight stages.
 
 =========================================================  ======  =========
 Path, frames of at most eight steps, eight stages          Cycles  Kind
 =========================================================  ======  =========
-Accepted EOP to descriptor on ``desc_i``                   2       fixed
+Accepted EOP to descriptor on ``desc_i``                   1       fixed
 Descriptor to pop (decision on ``desc_i``)                 1       fixed
 Admission, four ports presenting in one cycle              3       wait
 Window fetch and first key cycle, one word                 4       fixed
@@ -580,17 +589,28 @@ Offer and store write                                      2       fixed
 Store write behind a release read                          1       wait
 Release wait, four ports and one control slot              4       wait
 Release decision, store read and output arbiter            3       fixed
-Region sums and output register to ``slot_o``              3       fixed
+Region sums and output register to ``slot_o``              2       fixed
 Eight stages of 16 cycles                                  128     fixed
 ``slot_i`` of the deparser to first beat, idle lane        13      fixed
-Total of the bounds                                        202
+Total of the bounds                                        200
 =========================================================  ======  =========
 
-The parser's own lines, from the pop to ``slot_o``, are 39 cycles fixed and
-16 of waits. The bounds add up to 202 cycles, 2 more than the limit, so the
-limit is kept only while the waits of one frame do not all reach their
-bounds. A frame of a port also waits for the older frames of its port (see
-`Reorder store and output order`_), which no line of the table covers.
+The parser's own lines, from the pop to ``slot_o``, are 38 cycles fixed and
+16 of waits, and the bounds add up to the limit. A frame that waits for the
+older frames of its port, in the reorder store or on its lane, stays within
+the limit while they do and its lane sends no more beats for each frame than
+the port received, because its EOP follows theirs by at least its own beats
+and the parser releases the frames of a port at least two cycles apart.
+
+Some waits are not lines of the table, and a frame that meets one of them
+with every other wait at its bound takes longer than the limit. They are a
+window of more than one word, whose further words each add a fixed cycle and
+two cycles of refusal, window fetches of two ports for contexts of one engine,
+a port's next descriptor presented only after its frame before has waited for
+admission, a finished frame held in its engine's output register behind a
+frame of another port that waits for its store, and a frame behind a longer
+frame on its own lane. The design review gives each case and its figure
+(DR28 to DR32).
 
 The deparser line is set by the payload reads of the idle lane, not by the
 checksums or the header row. The reads start when the lane entry arrives, 4
