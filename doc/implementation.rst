@@ -1958,20 +1958,24 @@ Latency budget
 ~~~~~~~~~~~~~~
 
 The latency budget of the parser format, with every wait at its bound at once,
-totals 202 cycles at eight stages against the required 200, of which 183 are
-fixed. The waits are admission beside three other ports, three refusals of a
-window word, eight cycles for a step slot, a store write behind a release and
-four cycles of release wait. Every measured eight-step frame at four-port line
-rate stays within the limit (at most 198 cycles, with one frame in ten bad),
-and so do the cases beside sparse budget frames (at most 197).
+totals the required 200 cycles at eight stages, of which 181 are fixed, for a
+frame whose window is one buffer word. The waits are admission beside three
+other ports, three refusals of a window word, eight cycles for a step slot, a
+store write behind a release and four cycles of release wait. The design
+review's latency cases DR28 to DR32 lie outside these lines and exceed the
+limit.
 
-This is the best figure after two attempts. The descriptor bypass of the input
-port and the direct start of an idle lane brought it to 204, and the
-dispatcher's decision on the descriptor as presented and the lane entry one
-stage earlier to 202. An idle lane's first beat is now set by the payload reads
-of the port buffer, whose refusal bound gives them 8 cycles from the lane
-entry, so a shorter deparser checksum chain would gain nothing there without
-an earlier payload request.
+The table came to 204 cycles with the input port's descriptor bypass and the
+direct start of an idle lane, to 202 with the dispatcher's decision on the
+descriptor as presented and the lane entry one stage earlier, and to 200 with
+the frame checks on the input pins and the checksum inputs taken from the
+reorder store's read data. The lane start rule, the head-first store write and
+the spacing of control slots remove waits that the table did not hold.
+``tb_targets.latency_line_rate_control_reads`` (four ports at 0.992 frames per
+cycle, one frame in ten bad, firmware reads every 250 cycles, a scrub slot
+every 1,000) took 105 cycles at most on the two-stage build and 204 at eight
+stages before these changes, with the seed that the case fixes, and takes 85
+to 99 cycles on the two-stage build after them (limit 104).
 
 The window fetch bound of the port buffer (a window of four words within 13
 cycles of its first request) is met at the top level by
@@ -1981,8 +1985,8 @@ the RTL without the bound's fix that case fails (probes parse for up to 110
 cycles and frames of the other lanes take up to 399), while
 ``latency_bank_wait`` passes, so only the first shows the fix. No mutant row
 holds this, because the fix spans two files, and the case is in
-``make targets`` only. At the bound, the fetch could add up to 9 cycles to the
-194 of the latency budget.
+``make targets`` only. At the bound, a window of four words takes 9 cycles
+more than the one word of the latency budget (DR28).
 
 Long parse programs
 ~~~~~~~~~~~~~~~~~~~

@@ -163,15 +163,17 @@ Each item below is in the RTL and exercised by the unit testbenches named in
 ## Measured results
 
 The headline figures are below. Each names the make target that measured it
-and the revision of the RTL it ran on, and rows on 7cacd04 ran on the current
-RTL. Every other result, and what the earlier revisions lack, is in the
-implementation manual, Measurements, Synthesis and Layout.
+and the revision of the RTL it ran on. The current RTL takes two cycles less
+from EOP to first beat than 7cacd04 for a lone frame, and fewer in the waits
+of the latency case below. Every other result, and what the earlier revisions
+lack, is in the implementation manual, Measurements, Synthesis and Layout.
 
 | Figure | Required | Measured | Target that runs it, RTL |
 |---|---|---|---|
 | EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 168 to 171 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s8]`), 7cacd04 |
 | Line rate: 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops, at most 200 cycles | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, no ingress stall, per-port order kept, 171 to 182 cycles for every frame | `make targets` (`line_rate_64[top_s8]`), 7cacd04 |
 | Drops: 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9967 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 312f0e0 |
+| Latency at 0.992 frames per cycle on four ports, eight-step 64-byte frames, one in ten bad, firmware reads every 250 cycles and a scrub slot every 1,000, 2 stages | at most 104 cycles (the 200 of eight stages less six stages of 16) | 85 to 99 cycles for 5,483 eight-step frames | `make test` (`latency_line_rate_control_reads[top_s2]`), c6bd7d5 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 | Clock, `lgs_top` at eight stages, before placement | 1,667 ps (600 MHz) | +335.5 ps WC setup, +33.1 ps BC hold | `make synth`, 2e85880 |
 | Area, `lgs_top` at eight stages | | 14,851,333 cells, 5,792 macros | `make synth`, 2e85880 |
@@ -222,10 +224,20 @@ implementation manual, Measurements, Synthesis and Layout.
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
   100 ps) moves every port delay by that much, and a leaf without flops falls
   back to the ideal clock edge.
-- With every wait at its bound, the latency budget of the parser format
-  totals 202 cycles at eight stages against the required 200. Every measured
-  eight-step frame stays within the limit (at most 198 cycles). See the
-  implementation manual, Measurements (Latency budget).
+- The latency budget of the parser format totals the 200-cycle limit with
+  every wait of its table at its bound, for frames whose window is one
+  buffer word (at most 64 bytes), after three attempts. The design review
+  found waits outside the table that take an eight-step frame past the limit
+  when the others are at their bounds: a window of two to four words (203 to
+  209 cycles), window fetches of two or more ports for one engine (204 to
+  212), a port's next descriptor behind its own frame's admission wait (201)
+  and a finished frame held in its engine's output register behind another
+  port's offer (202 to 203). No test builds these cases. See the design
+  review, DR28 to DR31.
+- A lane whose row memory is read for a frame that ends in the cycle it starts
+  (a frame that is not sent, or one beat long) delays the next frame by one
+  cycle when another row is written in that cycle, because the row memory has
+  one port (deparser format, Lanes and timing).
 - Frames that follow a long frame on their own egress lane wait for it to be
   sent: in `tb_targets.jumbo_mix_eight_step_latency` such frames take up to
   312 cycles from EOP to first beat, while every frame that finds its lane
