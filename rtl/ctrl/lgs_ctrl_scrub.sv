@@ -20,7 +20,7 @@ module lgs_ctrl_scrub
     input  logic          ctrl_req_ready_i
 );
 
-  // one control or scrub slot per turn of the four-port release round-robin
+  // one command slot per turn of the four-port release round-robin
   localparam int unsigned SlotSpacing = NumPorts + 1;
   localparam int unsigned GapW = $clog2(SlotSpacing);
 
@@ -32,6 +32,7 @@ module lgs_ctrl_scrub
   lgs_ctrl_req_t out_q;
   logic out_free;
   logic accept;
+  logic chain_scrub;
   logic [GapW-1:0] gap_q;
   logic take_scrub;
   lgs_ctrl_req_t scrub_req;
@@ -60,11 +61,14 @@ module lgs_ctrl_scrub
     end
   end
 
-  // output slot register, command requests first
+  // Output slot register, command requests first. A scrub that is due when the scrub before
+  // it is accepted follows in the next cycle, so an interval of 1 still scrubs in every cycle.
+  // Every other request keeps SlotSpacing cycles from the one before.
   assign accept = out_valid_q && ctrl_req_ready_i;
+  assign chain_scrub = accept && out_q.scrub && pending_q && !cmd_valid_i;
   assign out_free = !out_valid_q && gap_q == '0;
   assign cmd_ready_o = out_free;
-  assign take_scrub = out_free && !cmd_valid_i && pending_q;
+  assign take_scrub = (out_free && !cmd_valid_i && pending_q) || chain_scrub;
 
   always_comb begin
     scrub_req = '0;
@@ -78,7 +82,7 @@ module lgs_ctrl_scrub
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gap_q <= '0;
-    end else if (accept) begin
+    end else if (accept && !chain_scrub) begin
       gap_q <= GapW'(SlotSpacing - 2);
     end else if (gap_q != '0) begin
       gap_q <= gap_q - 1'b1;
@@ -90,6 +94,9 @@ module lgs_ctrl_scrub
       out_valid_q <= 1'b0;
       out_q <= '0;
       index_q <= '0;
+    end else if (chain_scrub) begin
+      out_q   <= scrub_req;
+      index_q <= index_q + 1'b1;
     end else if (accept) begin
       out_valid_q <= 1'b0;
     end else if (out_free) begin
@@ -111,7 +118,11 @@ module lgs_ctrl_scrub
                          (ctrl_req_o), clk_i, !rst_ni)
   `LGS_ASSERT(CmdHeld_A, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_req_i), clk_i,
               !rst_ni)
-  `LGS_ASSERT(SlotSpacing_A, accept |=> !ctrl_req_valid_o [* SlotSpacing - 1], clk_i, !rst_ni)
+  `LGS_ASSERT(SlotSpacing_A, accept && !chain_scrub |=> !ctrl_req_valid_o [* SlotSpacing - 1],
+              clk_i, !rst_ni)
+  `LGS_ASSERT(CommandSpacing_A,
+              accept |=> !(ctrl_req_valid_o && !ctrl_req_o.scrub) [* SlotSpacing - 1], clk_i,
+              !rst_ni)
   `LGS_ASSERT_NEVER(CmdNotScrub_A, cmd_valid_i && cmd_req_i.scrub, clk_i, !rst_ni)
 
 endmodule
