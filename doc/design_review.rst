@@ -476,8 +476,10 @@ review found the further cases DR28 to DR32, which the change does not remove.
        cycles both fall into the release wait of one frame, which then waits 5
        cycles against the 4 of the budget (201).
      - medium
-     - The control unit presents a control or scrub request no sooner than
-       five cycles after the one before it was accepted.
+     - The control unit presents a command's request no sooner than five
+       cycles after the request before it, and the next request no sooner
+       than five cycles after it. Scrub slots follow each other at the scrub
+       interval, so the bound holds for intervals of 5 or more.
      - ctrl ``test_slot_spacing``; regression mutant R13
    * - DR27
      - Two engines offer frames of one port in the cycle of a release read,

@@ -737,12 +737,12 @@ scrub slots, so a scrub slot can be delayed, and at most one scrub slot waits
 at a time. Writing ``SCRUB_INTERVAL`` restarts the interval count. The
 scrubber is off after reset.
 
-Each scrub slot takes the place of one frame at the parser output. Because
-control and scrub slots are at least five cycles apart (see `Ordering`_), the
-scrubber uses 1/``SCRUB_INTERVAL`` of the pipeline's slots at intervals of 5
-or more, and an interval of 1 to 4 gives one scrub slot every five cycles. A
-scrub that falls due while another one waits is not issued, and the index
-counts issued slots only.
+Each scrub slot takes the place of one frame at the parser output, so the
+scrubber uses 1/``SCRUB_INTERVAL`` of the pipeline's slots, and an interval of
+1 stops every frame. A command's control slot keeps five cycles from the slots
+before and after it (see `Ordering`_), so a scrub that falls due within them
+is delayed. A scrub that falls due while another one waits is not issued, and
+the index counts issued slots only.
 
 Interrupt
 ---------
@@ -820,11 +820,14 @@ executed normally, and later descriptors are accepted once there is room.
 While the response FIFO is full the engine waits. No response is lost, and the
 command FIFO fills up behind it.
 
-A control or scrub slot is requested at the parser five cycles after the one
-before it at the earliest, one more than the number of ports, so the release
-of a frame at the parser output is delayed by at most one such slot. When a
-command control slot and a scrub slot are both waiting, the control slot is
-sent first. A scrub slot reads the same entries as packets and control slots
+A command's control slot is requested at the parser five cycles after the
+request before it at the earliest, one more than the number of ports, and the
+request after it comes five cycles later at the earliest. A scrub slot that is
+due when the scrub slot before it is accepted, with no command waiting, follows
+it in the next cycle. At a scrub interval of 5 or more the release of a frame
+at the parser output is therefore delayed by at most one control or scrub slot.
+When a command control slot and a scrub slot are both waiting, the control slot
+is sent first. A scrub slot reads the same entries as packets and control slots
 in pipeline order, so a scrub write-back does not undo a write.
 
 The AXI4-Lite read and write channels are independent. When a read and a write

@@ -504,12 +504,13 @@ request on ``ctrl_req_*`` is accepted in the cycle it is presented
 (``ctrl_req_ready_o`` is asserted from the second cycle after reset on), no
 frame is released in that cycle, and the slot appears on ``slot_o``
 ``CsumRegionLatency + 3`` cycles later (5 cycles), ahead of any frame whose
-release has not been decided yet. The control unit presents its next request no
-sooner than five cycles after this one is accepted, so the release of a frame
-is held back by at most one control or scrub slot. Its slot is built as
-follows: ``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl``
-otherwise, ``meta.ctrl`` holds the request's stage, op, array, clear and index
-with ``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0), and
+release has not been decided yet. The control unit keeps a command's request
+five cycles from the requests before and after it and a scrub interval of 5 or
+more keeps scrub requests as far apart, so the release of a frame is then held
+back by at most one control or scrub slot. Its slot is built as follows:
+``kind`` is ``SlotScrub`` when ``scrub`` is set and ``SlotCtrl`` otherwise,
+``meta.ctrl`` holds the request's stage, op, array, clear and index with
+``status = StOk``, W0 to W7 hold the operand (W0 = operand bits 31:0), and
 every other field except ``ts_pipe`` is zero.
 
 A port releases nothing while its head frame is still being parsed. When the
