@@ -1126,18 +1126,23 @@ async def test_scrub_interval(dut):
         await env.cycles(100)
         assert len(env.scrubs) == count
 
-        # command slots go first while a scrub waits every cycle
+        # one scrub per cycle at interval 1, and a command 5 cycles from the scrubs around it
         env.scrubs.clear()
         assert await env.write(SCRUB_INTERVAL, 1) == OKAY
         for i in range(5):
             rsp = await env.command(desc(OP_REG_READ, tag=i, stage=2, index=i))
             assert rsp["status"] == ST_OK
         assert len(env.ctrl_reqs) == 5
-        scrub_cycles = {s["cycle"] for s in env.scrubs}
+        scrub_cycles = [s["cycle"] for s in env.scrubs]
         for req in env.ctrl_reqs:
-            assert req["cycle"] not in scrub_cycles
+            near = [c for c in scrub_cycles if abs(c - req["cycle"]) < SLOT_SPACING]
+            assert not near, (req["cycle"], near)
             assert req["cycle"] - SLOT_SPACING in scrub_cycles
             assert req["cycle"] + SLOT_SPACING in scrub_cycles
+        command_cycles = [r["cycle"] for r in env.ctrl_reqs]
+        for a, b in zip(scrub_cycles, scrub_cycles[1:]):
+            between = any(a < c < b for c in command_cycles)
+            assert b - a == (2 * SLOT_SPACING if between else 1), (a, b)
 
         # a scrub that meets a command slot is delayed, never dropped
         interval = 3 * SLOT_SPACING
@@ -1156,8 +1161,8 @@ async def test_scrub_interval(dut):
         assert max(gaps) <= interval + SLOT_SPACING, sorted(set(gaps))
         assert max(gaps) > interval
 
-        # the index wraps after the largest array depth, one scrub per spacing at interval 1
-        await env.cycles(SLOT_SPACING * SCRUB_WRAP + 200)
+        # the index wraps after the largest array depth, one scrub per cycle at interval 1
+        await env.cycles(SCRUB_WRAP + 200)
         assert await env.write(SCRUB_INTERVAL, 0) == OKAY
         indices = [s["index"] for s in env.scrubs]
         first = indices[0]
@@ -1166,7 +1171,7 @@ async def test_scrub_interval(dut):
         assert len(indices) > SCRUB_WRAP
         steady = env.scrubs[len(seen) + 1:]
         gaps = {b["cycle"] - a["cycle"] for a, b in zip(steady, steady[1:])}
-        assert gaps == {SLOT_SPACING}, sorted(gaps)
+        assert gaps == {1}, sorted(gaps)
 
     await run(dut, body, 150000)
 
@@ -1177,77 +1182,149 @@ async def test_slot_spacing(dut):
         def accepted():
             return sorted((r["cycle"], r["scrub"]) for r in env.ctrl_reqs + env.scrubs)
 
-        def on_grid(got, command_at):
-            first = got[0][0]
-            return [(first + SLOT_SPACING * i, int(i not in command_at)) for i in range(len(got))]
+        # a scrub follows a scrub in the next cycle, every other request 5 cycles later
+        def expected(got):
+            cycle, last = got[0]
+            want = [(cycle, last)]
+            for _, scrub in got[1:]:
+                cycle += 1 if last and scrub else SLOT_SPACING
+                want.append((cycle, scrub))
+                last = scrub
+            return want
+
+        def kinds(got):
+            return [scrub for _, scrub in got]
 
         async def stop_scrubs():
             assert await env.write(SCRUB_INTERVAL, 0) == OKAY
             await env.cycles(2 * SLOT_SPACING)
 
-        # a command waits behind a held scrub, then goes ahead of the next one
-        env.ctrl_hold = True
-        assert await env.write(SCRUB_INTERVAL, 1) == OKAY
-        await env.send(desc(OP_REG_READ, tag=1, stage=1, index=3))
-        await env.cycles(10)
-        env.clear_logs()
-        env.ctrl_hold = False
-        assert (await env.response())["tag"] == 1
-        await env.cycles(4 * SLOT_SPACING)
-        got = accepted()
-        assert len(got) >= 6 and got == on_grid(got, {1}), got
-        await stop_scrubs()
+        def checked():
+            assert not env.spacing_errors, env.spacing_errors[:10]
 
-        # a scrub waits behind a held command
-        env.ctrl_hold = True
-        await env.send(desc(OP_REG_READ, tag=2, stage=2, index=4))
-        await env.cycles(10)
-        assert await env.write(SCRUB_INTERVAL, 1) == OKAY
-        await env.cycles(10)
-        env.clear_logs()
-        env.ctrl_hold = False
-        assert (await env.response())["tag"] == 2
-        await env.cycles(4 * SLOT_SPACING)
-        got = accepted()
-        assert len(got) >= 6 and got == on_grid(got, {0}), got
+        # a command waits behind a held scrub, then goes ahead of the scrubs behind it
+        async def command_behind_scrub():
+            env.ctrl_hold = True
+            assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+            await env.send(desc(OP_REG_READ, tag=1, stage=1, index=3))
+            await env.cycles(10)
+            env.clear_logs()
+            env.ctrl_hold = False
+            assert (await env.response())["tag"] == 1
+            await env.cycles(4 * SLOT_SPACING)
+            got = accepted()
+            assert len(got) >= 10 and kinds(got) == [1, 0] + [1] * (len(got) - 2), got
+            assert got == expected(got), got
+            await stop_scrubs()
+            checked()
 
-        # commands issued while a scrub waits take its place on the grid
-        env.clear_logs()
-        for tag in range(3, 8):
-            assert (await env.command(desc(OP_REG_READ, tag=tag, stage=0, index=tag)))["tag"] == tag
-        got = accepted()
-        commands = {i for i, (_, scrub) in enumerate(got) if not scrub}
-        assert len(commands) == 5 and got == on_grid(got, commands), got
-        indices = [s["index"] for s in env.scrubs]
-        assert indices == list(range(indices[0], indices[0] + len(indices)))
-        await stop_scrubs()
+        # a scrub waits behind a held command, then the scrubs run back to back
+        async def scrub_behind_command():
+            env.ctrl_hold = True
+            await env.send(desc(OP_REG_READ, tag=2, stage=2, index=4))
+            await env.cycles(10)
+            assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+            await env.cycles(10)
+            env.clear_logs()
+            env.ctrl_hold = False
+            assert (await env.response())["tag"] == 2
+            await env.cycles(4 * SLOT_SPACING)
+            got = accepted()
+            assert len(got) >= 10 and kinds(got) == [0] + [1] * (len(got) - 1), got
+            assert got == expected(got), got
+            await stop_scrubs()
+            checked()
+
+        # commands issued while scrubs wait each break the chain for 10 cycles
+        async def commands_between_scrubs():
+            assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+            await env.cycles(2 * SLOT_SPACING)
+            env.clear_logs()
+            for tag in range(3, 8):
+                rsp = await env.command(desc(OP_REG_READ, tag=tag, stage=0, index=tag))
+                assert rsp["tag"] == tag
+            got = accepted()
+            assert kinds(got).count(0) == 5 and got == expected(got), got
+            indices = [s["index"] for s in env.scrubs]
+            assert indices == list(range(indices[0], indices[0] + len(indices)))
+            await stop_scrubs()
+            checked()
+
+        # scrubs back to back at interval 1 until one command breaks the chain
+        async def scrub_chain():
+            assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+            await env.cycles(2 * SLOT_SPACING)
+            env.clear_logs()
+            await env.cycles(30)
+            chain = [s["cycle"] for s in env.scrubs]
+            assert len(chain) >= 29 and chain == list(range(chain[0], chain[0] + len(chain)))
+            assert all(p["after"] == 1 for p in env.presented), env.presented
+            rsp = await env.command(desc(OP_REG_READ, tag=8, stage=1, index=8))
+            assert rsp["tag"] == 8
+            await env.cycles(20)
+            got = accepted()
+            [command] = [cycle for cycle, scrub in got if not scrub]
+            before = [cycle for cycle, scrub in got if scrub and cycle < command]
+            after = [cycle for cycle, scrub in got if scrub and cycle > command]
+            assert before[-1] == command - SLOT_SPACING, got
+            assert after[0] == command + SLOT_SPACING, got
+            assert before == list(range(before[0], command - SLOT_SPACING + 1)), got
+            assert after == list(range(after[0], after[0] + len(after))) and len(after) >= 20, got
+            await stop_scrubs()
+            checked()
 
         # commands back to back, each slot answered in the cycle after it
-        env.slot_latency = (1, 1)
-        env.ctrl_hold = True
-        for tag in range(8, 14):
-            await env.send(desc(OP_REG_READ, tag=tag, stage=3, index=tag))
-        env.clear_logs()
-        env.ctrl_hold = False
-        for tag in range(8, 14):
-            assert (await env.response())["tag"] == tag
-        cycles = [r["cycle"] for r in env.ctrl_reqs]
-        assert len(cycles) == 6 and not env.scrubs
-        gaps = [b - a for a, b in zip(cycles, cycles[1:])]
-        assert min(gaps) >= SLOT_SPACING, gaps
+        async def commands_back_to_back():
+            env.slot_latency = (1, 1)
+            env.ctrl_hold = True
+            for tag in range(9, 15):
+                await env.send(desc(OP_REG_READ, tag=tag, stage=3, index=tag))
+            env.clear_logs()
+            env.ctrl_hold = False
+            for tag in range(9, 15):
+                assert (await env.response())["tag"] == tag
+            cycles = [r["cycle"] for r in env.ctrl_reqs]
+            assert len(cycles) == 6 and not env.scrubs
+            gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+            assert min(gaps) >= SLOT_SPACING, gaps
+            checked()
+
+            # the same with a scrub due in every cycle, which never follows a command at once
+            env.ctrl_hold = True
+            for tag in range(15, 19):
+                await env.send(desc(OP_REG_READ, tag=tag, stage=3, index=tag))
+            assert await env.write(SCRUB_INTERVAL, 1) == OKAY
+            await env.cycles(10)
+            env.clear_logs()
+            env.ctrl_hold = False
+            for tag in range(15, 19):
+                assert (await env.response())["tag"] == tag
+            got = accepted()
+            assert kinds(got).count(0) == 4 and kinds(got)[-1] == 1, got
+            assert got == expected(got), got
+            await stop_scrubs()
+            checked()
 
         # random readiness and slot latency with a short interval, checked by the monitor
-        env.slot_latency = (1, 8)
-        env.slot_ready_prob = 0.5
-        env.clear_logs()
-        assert await env.write(SCRUB_INTERVAL, 3) == OKAY
-        for tag in range(40):
-            op = env.rng.choice([OP_REG_READ, OP_REG_WRITE])
-            rsp = await env.command(desc(op, tag=tag, stage=tag % env.stages, index=tag))
-            assert rsp["status"] == ST_OK and rsp["tag"] == tag
-        await stop_scrubs()
-        assert len(env.ctrl_reqs) == 40 and len(env.scrubs) > 40
-        assert len(env.presented) == len(env.ctrl_reqs) + len(env.scrubs)
+        async def random_ready():
+            env.slot_latency = (1, 8)
+            env.slot_ready_prob = 0.5
+            env.clear_logs()
+            assert await env.write(SCRUB_INTERVAL, 3) == OKAY
+            for tag in range(40):
+                op = env.rng.choice([OP_REG_READ, OP_REG_WRITE])
+                rsp = await env.command(desc(op, tag=tag, stage=tag % env.stages, index=tag))
+                assert rsp["status"] == ST_OK and rsp["tag"] == tag
+            await stop_scrubs()
+            assert len(env.ctrl_reqs) == 40 and len(env.scrubs) > 40
+            assert len(env.presented) == len(env.ctrl_reqs) + len(env.scrubs)
+            chained = [p for p in env.presented if p["after"] == 1]
+            assert chained and all(p["scrub"] for p in chained), chained
+            checked()
+
+        for case in (command_behind_scrub, scrub_behind_command, commands_between_scrubs,
+                     scrub_chain, commands_back_to_back, random_ready):
+            await case()
 
     await run(dut, body, 100000)
 
