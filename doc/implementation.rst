@@ -1974,8 +1974,10 @@ the spacing of control slots remove waits that the table did not hold.
 ``tb_targets.latency_line_rate_control_reads`` (four ports at 0.992 frames per
 cycle, one frame in ten bad, firmware reads every 250 cycles, a scrub slot
 every 1,000) took 105 cycles at most on the two-stage build and 204 at eight
-stages before these changes, with the seed that the case fixes, and takes 85
-to 99 cycles on the two-stage build after them (limit 104).
+stages before these changes, with the seed that the case fixes. On 86d8de9 it
+takes 85 to 99 cycles on the two-stage build (limit 104) and 181 to 196 at
+eight stages. The later change of the control unit lets scrub slots follow
+each other only at intervals below 5, so it does not act in this case.
 
 The window fetch bound of the port buffer (a window of four words within 13
 cycles of its first request) is met at the top level by

@@ -173,7 +173,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 | EOP accepted to first egress beat, 8 stages, hit and miss | at most 200 cycles, independent of hit or miss | 168 to 171 cycles by frame length, equal for hit and miss | `make targets` (`latency[top_s8]`), 7cacd04 |
 | Line rate: 10,000 back-to-back 64-byte frames on four ports, 8 stages, all stages active | one packet per clock, zero drops, at most 200 cycles | 10,000 frames in 10,004 cycles (0.9996 per clock), zero drops, no ingress stall, per-port order kept, 171 to 182 cycles for every frame | `make targets` (`line_rate_64[top_s8]`), 7cacd04 |
 | Drops: 10% malformed frames drawn from 20 MAC-level and parse-level kinds, 8 stages, stateful programs running | good throughput at least 0.99 of the offered good rate, no corruption, every drop counted once, no state changed by a dropped frame | 9,032 of 9,032 good frames out and checked against the model, 0.9967 of the offered good rate, 428 MAC-level and 598 parse drops each counted once by reason, stateful words, counters and meters equal to the model | `make targets` (`tb_perr.malformed_line_rate`), 312f0e0 |
-| Latency at 0.992 frames per cycle on four ports, eight-step 64-byte frames, one in ten bad, firmware reads every 250 cycles and a scrub slot every 1,000, 2 stages | at most 104 cycles (the 200 of eight stages less six stages of 16) | 85 to 99 cycles for 5,483 eight-step frames | `make test` (`latency_line_rate_control_reads[top_s2]`), c6bd7d5 |
+| Latency at 0.992 frames per cycle on four ports, eight-step 64-byte frames, one in ten bad, firmware reads every 250 cycles and a scrub slot every 1,000, 8 stages | at most 200 cycles | 181 to 196 cycles for 5,483 eight-step frames | `make targets` (`latency_line_rate_control_reads[top_s8]`), 86d8de9 |
+| The same on 2 stages | at most 104 cycles (the 200 of eight stages less six stages of 16) | 85 to 99 cycles | `make test` (`latency_line_rate_control_reads[top_s2]`), 86d8de9 |
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 | Clock, `lgs_top` at eight stages, before placement | 1,667 ps (600 MHz) | +335.5 ps WC setup, +33.1 ps BC hold | `make synth`, 2e85880 |
 | Area, `lgs_top` at eight stages | | 14,851,333 cells, 5,792 macros | `make synth`, 2e85880 |
