@@ -499,7 +499,10 @@ review found the further cases DR28 to DR32, which the change does not remove.
      - high
      - None. The budget holds for frames whose window is one word, and the
        miss is listed as a known issue.
-     - not covered by a test
+     - top level ``tb_latency_review.window_words_bank_busy`` (two stages, in
+       ``make targets``): at most 99, 97 and 97 cycles for two to four words
+       against the limit of 104, with parser waits of 12, 8 and 6 cycles
+       against bounds of 18, 20 and 22
    * - DR29
      - Two frames of different ports are placed in one engine (the engine
        with the fewest contexts, the lower one on a tie). The second window
@@ -507,7 +510,10 @@ review found the further cases DR28 to DR32, which the change does not remove.
        cycles (204), and by 12 with four ports.
      - medium
      - None, listed as a known issue.
-     - not covered by a test
+     - top level ``tb_latency_review.shared_engine_fetch`` (two stages, in
+       ``make targets``): two frames shared an engine and the second waited 4
+       grants, 98 cycles at most against 104. Three or four frames in one
+       engine were not produced.
    * - DR30
      - All four ports present at once and the first port's next frame ends
        its EOP four cycles later, while the others end theirs five cycles
@@ -517,14 +523,19 @@ review found the further cases DR28 to DR32, which the change does not remove.
        dispatch rules gave this in 23 of 3,000 random arrival phases.
      - medium
      - None, listed as a known issue.
-     - not covered by a test
+     - top level ``tb_latency_review.next_descriptor_after_pop`` (two
+       stages, in ``make targets``): every one of 160 target frames waited 6
+       cycles from EOP to pop, 101 cycles at most against 104
    * - DR31
      - A finished frame of one port waits in its engine's output register
        behind an offer of another port that waits for its store, so its store
        write is 2 to 3 cycles late (202 to 203).
      - medium
      - None, listed as a known issue.
-     - not covered by a test
+     - top level ``tb_latency_review.offer_behind_store_wait`` (two stages,
+       in ``make targets``) approximates it with frames of one port that
+       finish together, 95 cycles at most against 104. A finished frame held
+       behind a waiting offer of its engine was not shown from the ports.
    * - DR32
      - A 64-byte frame follows a frame of 1,500 bytes on its own lane. It
        cannot be sent before the long frame's 47 beats, so it takes at least

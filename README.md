@@ -233,8 +233,10 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   209 cycles), window fetches of two or more ports for one engine (204 to
   212), a port's next descriptor behind its own frame's admission wait (201)
   and a finished frame held in its engine's output register behind another
-  port's offer (202 to 203). No test builds these cases. See the design
-  review, DR28 to DR31.
+  port's offer (202 to 203). The directed cases of `tb_latency_review`
+  (`make targets`, two stages) stayed within the limit, at most 101 cycles
+  against 104, because their other waits stayed below their bounds. See the
+  design review, DR28 to DR31.
 - A lane whose row memory is read for a frame that ends in the cycle it starts
   (a frame that is not sent, or one beat long) delays the next frame by one
   cycle when another row is written in that cycle, because the row memory has
