@@ -32,17 +32,19 @@ leave a slew that placement never sees.
 Revisions
 ~~~~~~~~~
 
-``make synth`` ran on 3071de8, whose RTL is the current one, with the current
-constraint and the reset checks, for every unit except ``lgs_parse_hit``, the
-parse engine, ``lgs_parse`` and ``lgs_top`` (the rows naming 3071de8). The
-first timing session of the hit leaf, with both banks of the parse
-configuration (52,099 input bits), was still in its repair after 2 hours 35
-minutes and then failed, because the timing script had been rewritten on disk
-while the session read it. The engine, the parser and the top take the hit
-leaf's boundary model, so they were not run, and their rows are of 2e85880
-(the hit leaf's of 20e3bc9, with one bank). The units up to ``lgs_stage`` took
-2 hours 13 minutes with four units side by side, beside layouts and the CI
-run, and the key leaf 3 hours 14 minutes, most of it in its model sessions.
+``make synth`` ran on the current RTL, with the current constraint and the
+reset checks, for every unit below ``lgs_parse`` and ``lgs_top`` except the
+stage units not yet reached (the rows naming 7671161 and later revisions; each
+named revision holds the unit's current RTL). The units of the input port, the
+lane and the parser's checksum leaf were run by their designers in a folder of
+their own and their models taken from there. The hit leaf with both banks of
+the parse configuration (52,099 input buffers) took 5 hours 22 minutes, most
+of it in its repair, and the key leaf 6 hours 20 minutes, most of it in its
+model sessions, each beside other units, layouts and CI runs. The parse
+engine, ``lgs_parse`` and ``lgs_top`` were still to run when the session
+ended, so their rows are of 2e85880 and the release from the stage flops of
+``lgs_top`` to the units is not yet timed. Rows naming 3071de8 are units whose
+run this time had not ended; their RTL is the current one.
 
 Units
 ~~~~~
@@ -64,14 +66,14 @@ model.
      - Through
      - Revision
    * - ``lgs_port_in``
-     - 11,061
+     - 11,243
      - 8
-     - 484.2
+     - 266.8
      - 12.5
      - 1253.0
      - 63.4
      - 0
-     - 3071de8
+     - 7c575e7
    * - ``lgs_ctrl_host``
      - 26,766
      - 0
@@ -80,25 +82,25 @@ model.
      - 1179.2
      - 97.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_ctrl_engine``
-     - 29,323
+     - 29,247
      - 0
-     - 778.2
+     - 775.2
      - 17.1
-     - 1179.0
+     - 1179.2
      - 97.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_ctrl``
-     - 56,089
+     - 56,013
      - 0
      - 667.3
      - 48.4
-     - 1152.2
+     - 1152.5
      - 110.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_cfg``
      - 21,469
      - 0
@@ -107,7 +109,7 @@ model.
      - 1132.7
      - 117.3
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_emit``
      - 38,280
      - 0
@@ -116,7 +118,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_build``
      - 11,986
      - 0
@@ -125,7 +127,7 @@ model.
      - 1215.2
      - 80.1
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_ipv4``
      - 8,433
      - 0
@@ -134,7 +136,7 @@ model.
      - 1255.9
      - 60.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_ipsum``
      - 24,642
      - 0
@@ -143,7 +145,7 @@ model.
      - 1323.6
      - 45.3
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_l4``
      - 12,350
      - 0
@@ -152,7 +154,7 @@ model.
      - 1256.6
      - 60.2
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_region``
      - 10,381
      - 0
@@ -161,7 +163,7 @@ model.
      - 1251.0
      - 62.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_csum``
      - 14,900
      - 0
@@ -170,7 +172,7 @@ model.
      - 1296.9
      - 59.2
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_gap``
      - 17,170
      - 0
@@ -179,7 +181,7 @@ model.
      - 1291.6
      - 61.8
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_pack_low``
      - 45,655
      - 0
@@ -188,7 +190,7 @@ model.
      - 1325.7
      - 44.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_pack_high``
      - 21,852
      - 0
@@ -197,7 +199,7 @@ model.
      - 1325.7
      - 44.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_deparse_beat``
      - 19,007
      - 0
@@ -206,25 +208,25 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
-   * - ``lgs_deparse_lane`` (43,473 of its own)
-     - 62,480
+     - 2e4d14e
+   * - ``lgs_deparse_lane`` (38,050 of its own)
+     - 57,057
      - 40
-     - 139.8
+     - 204.1
      - 17.1
-     - 1210.8
-     - 79.9
+     - 1209.9
+     - 80.5
      - 0
-     - 3071de8
+     - cc3017a
    * - ``lgs_deparse``
-     - 514,681
+     - 492,989
      - 160
      - 202.0
      - 47.1
      - 1072.0
      - 74.4
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_parse_ctx_ctrl``
      - 1,001
      - 0
@@ -233,7 +235,7 @@ model.
      - 1217.4
      - 78.9
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_ctx_window``
      - 3,447
      - 0
@@ -242,7 +244,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_ctx_phv``
      - 1,149
      - 0
@@ -251,7 +253,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_ctx`` (124 of its own)
      - 24,105
      - 0
@@ -260,7 +262,7 @@ model.
      - 1192.5
      - 91.0
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_key`` (both banks)
      - 56,537
      - 0
@@ -269,16 +271,16 @@ model.
      - 1209.3
      - 80.8
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_hit``
-     - 44,250
+     - 101,715
      - 0
-     - 643.2
-     - 53.1
-     - not run
-     - not run
+     - 650.6
+     - 17.1
+     - 1209.3
+     - 80.2
      - 0
-     - 20e3bc9
+     - 7671161
    * - ``lgs_parse_step``
      - 6,924
      - 0
@@ -287,7 +289,7 @@ model.
      - 1180.0
      - 97.2
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_window``
      - 33,455
      - 0
@@ -296,7 +298,7 @@ model.
      - 1179.0
      - 97.5
      - 0
-     - 3071de8
+     - 7671161
    * - ``lgs_parse_run``
      - 18,410
      - 0
@@ -305,7 +307,7 @@ model.
      - 1177.6
      - 95.8
      - 0
-     - 3071de8
+     - 1bd2c9d
    * - ``lgs_parse_finish_offer``
      - 315
      - 0
@@ -314,7 +316,7 @@ model.
      - 1242.6
      - 63.5
      - 0
-     - 3071de8
+     - 1bd2c9d
    * - ``lgs_parse_finish_slice``
      - 632
      - 0
@@ -323,7 +325,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 1bd2c9d
    * - ``lgs_parse_reorder_slice``
      - 1,584
      - 2
@@ -332,7 +334,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_arbiter_meta``
      - 1,330
      - 0
@@ -341,7 +343,7 @@ model.
      - 1209.3
      - 80.2
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_parse_arbiter_slice``
      - 882
      - 0
@@ -350,7 +352,7 @@ model.
      - 1217.1
      - 77.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_parse_extract``
      - 35,476
      - 0
@@ -359,7 +361,7 @@ model.
      - 1217.6
      - 78.9
      - 0
-     - 3071de8
+     - 1bd2c9d
    * - ``lgs_parse_place``
      - 42,995
      - 0
@@ -368,7 +370,7 @@ model.
      - 1176.2
      - 98.4
      - 0
-     - 3071de8
+     - 10e1dfe
    * - ``lgs_parse_finish`` (0 of its own)
      - 35,075
      - 0
@@ -377,7 +379,7 @@ model.
      - 1217.7
      - 75.6
      - 0
-     - 3071de8
+     - 1bc2d4a
    * - ``lgs_parse_engine`` (eight contexts)
      - 458,873
      - 0
@@ -395,7 +397,7 @@ model.
      - 1140.9
      - 115.4
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_policy`` (shadow and two banks)
      - 20,822
      - 0
@@ -404,7 +406,7 @@ model.
      - 1177.1
      - 98.3
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_tcam`` (eight stores and the policy)
      - 451,520
      - 0
@@ -413,7 +415,7 @@ model.
      - 1078.6
      - 128.6
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_dispatch``
      - 4,421
      - 0
@@ -422,7 +424,7 @@ model.
      - 1217.6
      - 78.8
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_fetch``
      - 27,892
      - 0
@@ -431,16 +433,16 @@ model.
      - 1216.0
      - 79.8
      - 2,052
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_order``
-     - 4,792
+     - 5,211
      - 0
-     - 477.3
+     - 557.9
      - 17.1
      - 1206.4
      - 80.6
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_reorder`` (1 of its own)
      - 47,521
      - 60
@@ -449,7 +451,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 86d8de9
    * - ``lgs_parse_arbiter`` (1 of its own)
      - 26,027
      - 0
@@ -458,7 +460,7 @@ model.
      - 1119.1
      - 107.8
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_parse_region``
      - 10,231
      - 0
@@ -467,16 +469,16 @@ model.
      - 1251.0
      - 62.5
      - 0
-     - 3071de8
-   * - ``lgs_parse_csum`` (80,100 of its own)
-     - 100,562
+     - 2e4d14e
+   * - ``lgs_parse_csum`` (74,117 of its own)
+     - 94,579
      - 0
-     - 609.1
+     - 617.6
      - 28.1
-     - 1146.1
-     - 106.1
+     - 1139.3
+     - 108.6
      - 0
-     - 3071de8
+     - 2f9bc55
    * - ``lgs_parse``
      - 4,257,336
      - 240
@@ -494,7 +496,7 @@ model.
      - 1215.9
      - 78.1
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_xbar_crc``
      - 7,171
      - 0
@@ -503,7 +505,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_xbar_hash`` (4,594 of its own)
      - 243,768
      - 0
@@ -512,7 +514,7 @@ model.
      - 1154.9
      - 98.6
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_exact`` (depth 1,024)
      - 135,866
      - 192
@@ -521,7 +523,7 @@ model.
      - 1176.2
      - 98.3
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_tcam`` (128 entries)
      - 96,931
      - 0
@@ -530,7 +532,7 @@ model.
      - 1140.7
      - 115.5
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_action_group`` (four slots)
      - 36,869
      - 0
@@ -539,7 +541,7 @@ model.
      - 1291.6
      - 61.6
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_action_copy``
      - 45,446
      - 76
@@ -548,7 +550,7 @@ model.
      - 1254.3
      - 78.4
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_action_mem`` (36,365 of its own)
      - 172,703
      - 228
@@ -557,7 +559,7 @@ model.
      - 1133.6
      - 116.2
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_action`` (162,338 of its own)
      - 629,993
      - 228
@@ -575,7 +577,7 @@ model.
      - 1179.0
      - 97.8
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_cntmtr``
      - 41,721
      - 44
@@ -584,7 +586,7 @@ model.
      - 1179.0
      - 97.8
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_stage_out_slice``
      - 5,937
      - 0
@@ -593,7 +595,7 @@ model.
      - unused
      - unused
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_stage_out`` (768 of its own)
      - 24,516
      - 0
@@ -602,7 +604,7 @@ model.
      - 1217.6
      - 78.3
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_stage`` (12,672 of its own)
      - 1,251,105
      - 670
@@ -700,17 +702,17 @@ Size
 
 The own logic of the parents is in no leaf of ``make pnr``, so the layouts do
 not yet cover the whole block. ``lgs_action`` holds 162,338 cells of its own,
-``lgs_deparse_lane`` 36,708 beside its RAMs, ``lgs_action_mem`` 36,365,
+``lgs_deparse_lane`` 38,050 beside its RAMs, ``lgs_action_mem`` 36,365,
 ``lgs_stage`` 12,672, ``lgs_xbar_hash`` 4,594, ``lgs_parse_engine`` 2,082,
 ``lgs_stage_out`` 768 (its metadata register) and ``lgs_parse_ctx`` 124.
 
 Eight leaves are above the 40,000 cells of a layout leaf: ``lgs_parse_csum``
-(100,562 cells, 80,100 of them its own, most of them the copy of the
+(94,579 cells, 74,117 of them its own, most of them the copy of the
 deparser's header id banks and the per-byte select of the sent bytes),
 ``lgs_parse_key`` (56,537), ``lgs_parse_store`` (53,837),
 ``lgs_deparse_pack_low`` (45,655), ``lgs_action_copy`` (45,446),
-``lgs_parse_hit`` (44,250 with one bank of the parse configuration, not
-synthesized with two), ``lgs_parse_place`` (42,995) and ``lgs_cntmtr``
+``lgs_parse_hit`` (101,715 with both banks of the parse configuration),
+``lgs_parse_place`` (42,995) and ``lgs_cntmtr``
 (41,721). The header id copy of the checksum leaf could be a leaf of its own,
 which has not been done. The parser's engine leaves are cut only at the three
 registers of the step, as the architecture requires, and the counter and meter
@@ -726,8 +728,8 @@ of both banks, 20,736 and 51,968 bits of them. The key leaf selects the bank
 before the compare, and synthesis merges that select into the compare gates
 behind the lookahead. It grows from 47,447 to 56,537 cells, and its WC setup
 slack falls from +108.3 to +49.7 ps (BC hold +17.1 ps with the current
-constraint). The hit leaf has not been timed with the second bank (see
-Revisions).
+constraint). The hit leaf takes 101,715 cells with the second bank, 55,237 of
+them buffers, at +650.6 ps WC setup.
 
 The area goals of the architecture were missed after two attempts. The best
 figures came from an earlier RTL: ``lgs_action`` 630,173 cells against 500,000,
@@ -767,13 +769,12 @@ A child whose boundary model has no reset arc clears no flop, so its
 whose slices hold only RAM macros and unreset flops, reports its reset as
 unused).
 
-These reset checks ran on 3071de8 on every unit except ``lgs_parse_hit``, the
-parse engine, ``lgs_parse`` and ``lgs_top`` (see Revisions), with positive
-slack everywhere: recovery at least +1,043.4 ps (WC, ``lgs_stage``) and removal
-at least +44.5 ps (BC, ``lgs_deparse_pack_low`` and ``_pack_high``). The
-release inside the hit leaf, through the engine and the parser, and from the
-stage flops of ``lgs_top`` to the ``rst_ni`` pin of every unit is therefore not
-yet timed.
+These reset checks ran on every unit except the parse engine, ``lgs_parse`` and
+``lgs_top`` (see Revisions), with positive slack everywhere: recovery at least
++1,043.4 ps (WC, ``lgs_stage``) and removal at least +44.5 ps (BC,
+``lgs_deparse_pack_low`` and ``_pack_high``). The release through the engine
+and the parser, and from the stage flops of ``lgs_top`` to the ``rst_ni`` pin
+of every unit is therefore not yet timed.
 
 Layout
 ------
@@ -861,24 +862,30 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Twenty-three leaves were run with the current minimum delays, the first six
-rows of the table on a616420 and the next 17 on 3071de8, whose RTL of every
-leaf is the current one. Nineteen of them met every target: the leaves changed
-by the latest work ``lgs_parse_dispatch``, ``_step``, ``_region``,
-``lgs_deparse_region``, ``_l4`` and ``_ipv4``, and thirteen leaves re-run under
-the current constraint. Their worst hold path is an output, at +1.0 to +13.0
-ps. Every netlist but that of ``lgs_parse_reorder_slice`` passed the reset
-check. ``lgs_port_in`` was killed for memory, ``lgs_parse_policy``,
-``lgs_deparse_build`` and ``lgs_parse_place`` were stopped for memory, and
-``lgs_parse_window`` (18,438 port bits, about 1,020 um of perimeter with pins on
-M4 to M7, so it needs a cut into slices) and ``lgs_action_copy`` were not
+Twenty-five leaves were run with the current minimum delays, the first six rows
+of the table on a616420, the rows of ``lgs_parse_order`` and
+``lgs_parse_fetch`` on 2e4d14e and 7671161 and the other 17 on 3071de8, each of
+whose RTL of the leaf is the current one. The fetch leaf's earlier row, further
+down, is of the earlier constraint. Twenty of them met every target: the leaves
+changed by the latest work ``lgs_parse_dispatch``, ``_step``, ``_region``,
+``_order``, ``lgs_deparse_region``, ``_l4`` and ``_ipv4``, and thirteen leaves
+re-run under the current constraint, ``lgs_parse_fetch`` among them. Their
+worst hold path is an output, at +0.0 to +13.0 ps (``lgs_parse_fetch`` at +0.0
+ps, met with no margin). Every netlist but that of ``lgs_parse_reorder_slice``
+passed the reset check. ``lgs_port_in`` was killed for memory on the earlier
+RTL and stopped before routing on the current one to leave memory to a CI run,
+``lgs_parse_policy`` and ``lgs_deparse_build`` were stopped for memory or at
+the end of a working session, ``lgs_parse_place`` was stopped for memory, and
+``lgs_parse_window`` (18,438 port bits, about 1,020 um of perimeter with pins
+on M4 to M7, so it needs a cut into slices) and ``lgs_action_copy`` were not
 started.
 
 Every other row ran with the earlier output minimum of 0 ps, so its hold at
 the outputs is not checked against the current constraint. Of the leaves
-changed by the latest work, ``lgs_port_in``, ``lgs_parse_store``, ``_policy``,
-``_key``, ``_hit``, ``_csum``, ``lgs_deparse_build`` and ``_ipsum`` have not been
-laid out on the current RTL. ``make pnr`` has therefore not passed on the
+changed by the latest work, ``lgs_port_in``, ``lgs_ctrl_engine``,
+``lgs_parse_store``, ``_policy``, ``_key``, ``_hit``, ``_csum``,
+``lgs_deparse_build`` and ``_ipsum`` have not been laid out on the current
+RTL. ``make pnr`` has therefore not passed on the
 current RTL, and release 1.0 is not declared.
 
 In those earlier runs ``lgs_xbar_crc``, ``lgs_tcam``, ``lgs_deparse_region`` and
@@ -1092,15 +1099,25 @@ times count from there, as does the stage output slice's.
      - 2,357 of 2,357
      - met, 639 s and 3.29 GB; reset check passed
    * - ``lgs_parse_order``
-     - full size, 3071de8, minimum delays +50 / -50 ps
-     - 6,064
-     - 785
+     - full size, 2e4d14e, minimum delays +50 / -50 ps
+     - 6,499
+     - 841
      - 0.45
-     - +423.8 / 0
-     - +5.3
+     - +433.0 / 0
+     - +6.5
      - 0
-     - 5,986 of 5,986
-     - met, 1,050 s and 3.66 GB; reset check passed
+     - 6,422 of 6,422
+     - met, 1,751 s and 2.75 GB; reset check passed
+   * - ``lgs_parse_fetch``
+     - full size, pins on M4 to M7, 7671161, minimum delays +50 / -50 ps
+     - 26,284
+     - 3,603
+     - 0.40
+     - +131.9 / 0
+     - +0.0
+     - 0
+     - 26,921 of 26,921
+     - met, 8,420 s and 8.73 GB beside other runs; reset check passed
    * - ``lgs_parse_reorder_slice``
      - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
      - 3,135

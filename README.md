@@ -184,25 +184,25 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 
 ## Known issues
 
-- Release 1.0 is not declared, because `make pnr` has not passed. Nineteen
+- Release 1.0 is not declared, because `make pnr` has not passed. Twenty
   leaves met every target with the current minimum port delays (+50 ps on
-  inputs, -50 ps on outputs) and 13 more met it only under the earlier output
+  inputs, -50 ps on outputs) and 12 more met it only under the earlier output
   minimum of 0 ps. Of the leaves whose RTL the latest work changed,
-  `lgs_port_in` (killed for memory), `lgs_parse_policy` and `lgs_deparse_build`
-  (stopped for memory), `lgs_parse_store`, `_key`, `_hit`, `_csum` and
-  `lgs_deparse_ipsum` have not been laid out on the current RTL. See the
+  `lgs_parse_order` met, and `lgs_port_in`, `lgs_ctrl_engine`,
+  `lgs_parse_store`, `_policy`, `_key`, `_hit`, `_csum`, `lgs_deparse_build`
+  and `_ipsum` have not been laid out on the current RTL. See the
   implementation manual, Layout.
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
   had one attempt, `lgs_parse_place` was stopped for memory, and
   `lgs_parse_window`, `lgs_action_copy` and `lgs_deparse_pack_low` have had
   none on this RTL. See the implementation manual, Layout.
-- `make synth` has not run `lgs_parse_hit` with both banks of the parse
-  configuration to its end (its repair alone took over 2.5 hours), and so not
-  the parse engine, `lgs_parse` or `lgs_top` on the current RTL. The reset
-  release is timed inside every other unit, and not from the stage flops of
-  `lgs_top` to the units. See the implementation manual, Reset tree and its
-  timing.
+- `make synth` has run every unit below `lgs_parse` on the current RTL
+  (the hit leaf with both banks of the parse configuration at +650.6 ps WC
+  setup and +17.1 ps BC hold), but not yet the parse engine, `lgs_parse` or
+  `lgs_top`, and not every stage unit. The reset release is timed inside
+  every unit run, and not from the stage flops of `lgs_top` to the units.
+  See the implementation manual, Revisions and Reset tree and its timing.
 - The gate-level reset check fails on `lgs_parse_reorder_slice`, whose RAM
   read data is qualified by a sibling leaf's valid, and has not run on a
   laid-out netlist of `lgs_deparse_beat`. The top-level gate-level check took
@@ -219,7 +219,7 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   leaf boundary and the layout's port delays assume it, so this path is held
   to what the input and output delays leave of the period.
 - Eight leaves are above the 40,000 cells of a layout leaf, the largest
-  `lgs_parse_csum` at 100,562 cells. See the implementation manual,
+  `lgs_parse_hit` at 101,715 cells and `lgs_parse_csum` at 94,579. See the implementation manual,
   Synthesis (Size).
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
@@ -257,9 +257,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   shares that change at a commit are checked only in the parser testbench.
 - The second bank of the parse configuration (design review DR17 and DR22)
   takes `lgs_parse_store` to 53,837 cells and the key leaf's WC setup slack to
-  +49.7 ps (+17.1 ps BC hold, current constraint), and the hit leaf has not
-  been timed with it. See the
-  implementation manual, Synthesis (Size).
+  +49.7 ps (+17.1 ps BC hold, current constraint) and the hit leaf to
+  101,715 cells. See the implementation manual, Synthesis (Size).
 - A port of frames of 16 steps or more is held by its context and step shares
   alone, and the reset share leaves little margin at 32 steps. Such frames
   take 214 to 289 cycles from EOP to first beat, outside the 200-cycle limit.
