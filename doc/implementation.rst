@@ -2067,6 +2067,20 @@ compares the counts exactly.
 CI run time
 ~~~~~~~~~~~
 
+On a clean clone of 2e4d14e, restricted to six cores with ``CI_JOBS=5`` while
+synthesis used the other two and the machine's memory was shared with it,
+``.ci/run`` passed all seven targets in 6,164 s with a peak of 11,436 MB
+(``test-top`` 1,685 s, ``test-units`` 3,233 s, ``mutants`` 3,264 s, ``lint``
+1,743 s, ``elab`` 2,281 s, ``formal`` 1,157 s, ``coverage`` 6 s, wall times,
+side by side) and 16,778 s of processor time. Its ``lint``, ``elab`` and
+``formal`` targets, whose work changed little, took 1.5 to 1.7 times the
+processor time of the earlier eight-core run below, so the sharing inflates
+the figures. A two-core run of the same tree restricted to two cores beside
+synthesis and layout had passed ``test-top`` (3,011 s), ``lint`` and ``elab``
+after 78 minutes and was still in ``test-units`` and ``formal``, so the
+two-core time of the current tree is not measured and may exceed 90 minutes.
+
+
 On two cores ``.ci/run`` passed all seven targets on a clean clone of 0d7feec
 in 4,698 s with a peak of 9,484 MB, run with ``CI_JOBS=2`` and restricted to
 two of the machine's eight cores while layouts and synthesis used the other
