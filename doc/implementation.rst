@@ -33,18 +33,17 @@ Revisions
 ~~~~~~~~~
 
 ``make synth`` ran on the current RTL, with the current constraint and the
-reset checks, for every unit below ``lgs_parse`` and ``lgs_top`` except the
-stage units not yet reached (the rows naming 7671161 and later revisions; each
-named revision holds the unit's current RTL). The units of the input port, the
-lane and the parser's checksum leaf were run by their designers in a folder of
-their own and their models taken from there. The hit leaf with both banks of
-the parse configuration (52,099 input buffers) took 5 hours 22 minutes, most
-of it in its repair, and the key leaf 6 hours 20 minutes, most of it in its
-model sessions, each beside other units, layouts and CI runs. The parse
-engine, ``lgs_parse`` and ``lgs_top`` were still to run when the session
-ended, so their rows are of 2e85880 and the release from the stage flops of
-``lgs_top`` to the units is not yet timed. Rows naming 3071de8 are units whose
-run this time had not ended; their RTL is the current one.
+reset checks, for every unit except the parse engine, ``lgs_parse`` and
+``lgs_top`` (each row names the revision it ran on, whose RTL of the unit is
+the current one). The input port, the lane and the parser's checksum leaf were
+run by their designers in a folder of their own and their models taken from
+there. The hit leaf with both banks of the parse configuration (52,099 input
+buffers) took 5 hours 22 minutes, most of it in its repair, and the key leaf 6
+hours 20 minutes, most of it in its model sessions, each beside other units,
+layouts and CI runs. The parse engine was still in its timing session when the
+working session ended, so ``lgs_parse`` and ``lgs_top`` could not follow.
+Their rows are of 2e85880, and the release from the stage flops of
+``lgs_top`` to the units is not yet timed.
 
 Units
 ~~~~~
@@ -568,7 +567,7 @@ model.
      - 1074.3
      - 97.2
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_salu`` (depth 4,096)
      - 32,819
      - 64
@@ -613,7 +612,7 @@ model.
      - 1043.4
      - 101.1
      - 0
-     - 3071de8
+     - 2e4d14e
    * - ``lgs_top`` (eight stages)
      - 14,851,333
      - 5,792

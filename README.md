@@ -202,12 +202,12 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   had one attempt, `lgs_parse_place` was stopped for memory, and
   `lgs_parse_window`, `lgs_action_copy` and `lgs_deparse_pack_low` have had
   none on this RTL. See the implementation manual, Layout.
-- `make synth` has run every unit below `lgs_parse` on the current RTL
-  (the hit leaf with both banks of the parse configuration at +650.6 ps WC
-  setup and +17.1 ps BC hold), but not yet the parse engine, `lgs_parse` or
-  `lgs_top`, and not every stage unit. The reset release is timed inside
-  every unit run, and not from the stage flops of `lgs_top` to the units.
-  See the implementation manual, Revisions and Reset tree and its timing.
+- `make synth` has run every unit on the current RTL except the parse
+  engine, `lgs_parse` and `lgs_top` (the hit leaf with both banks of the
+  parse configuration at +650.6 ps WC setup and +17.1 ps BC hold, every slack
+  positive). The reset release is timed inside every unit run, and not from
+  the stage flops of `lgs_top` to the units. See the implementation manual,
+  Revisions and Reset tree and its timing.
 - The gate-level reset check fails on `lgs_parse_reorder_slice`, whose RAM
   read data is qualified by a sibling leaf's valid, and has not run on a
   laid-out netlist of `lgs_deparse_beat`. The top-level gate-level check took
