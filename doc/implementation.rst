@@ -2075,9 +2075,10 @@ side by side) and 16,778 s of processor time. Its ``lint``, ``elab`` and
 ``formal`` targets, whose work changed little, took 1.5 to 1.7 times the
 processor time of the earlier eight-core run below, so the sharing inflates
 the figures. A two-core run of the same tree restricted to two cores beside
-synthesis and layout had passed ``test-top`` (3,011 s), ``lint`` and ``elab``
-after 78 minutes and was still in ``test-units`` and ``formal``, so the
-two-core time of the current tree is not measured and may exceed 90 minutes.
+synthesis and layout passed ``test-top`` (3,011 s), ``lint`` (3,129 s) and
+``elab`` (3,201 s) and was stopped after 98 minutes at the end of the working
+session, still in ``test-units`` and ``formal``, so the two-core time of the
+current tree is not measured and may exceed 90 minutes.
 
 
 On two cores ``.ci/run`` passed all seven targets on a clean clone of 0d7feec

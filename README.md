@@ -179,7 +179,7 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 | Clock, `lgs_top` at eight stages, before placement | 1,667 ps (600 MHz) | +335.5 ps WC setup, +33.1 ps BC hold | `make synth`, 2e85880 |
 | Area, `lgs_top` at eight stages | | 14,851,333 cells, 5,792 macros | `make synth`, 2e85880 |
 | Coverage | 90% of lines and branches, every cover point | lines 98.8% (1,370 of 1,387 points), branches 99.4% (1,728 of 1,738), 88 of 88 cover points | `make coverage`, 745009d |
-| CI time, six cores beside synthesis | | 6,164 s, 11,436 MB peak, seven of seven targets passed; the two-core time of this tree is not measured (a two-core run beside synthesis was still running after 78 minutes) | `.ci/run` (`CI_JOBS=5`, restricted to six cores), 2e4d14e |
+| CI time, six cores beside synthesis | | 6,164 s, 11,436 MB peak, seven of seven targets passed; the two-core time of this tree is not measured (a two-core run beside synthesis and layout was stopped unfinished after 98 minutes) | `.ci/run` (`CI_JOBS=5`, restricted to six cores), 2e4d14e |
 | CI time, two cores | at most 90 minutes | 4,698 s (78 minutes), 9,484 MB peak, seven of seven targets passed; test-units 4,239 s, test-top 1,790 s, mutants 1,621 s | `.ci/run` (`CI_JOBS=2`, restricted to two cores beside other runs), 0d7feec |
 | CI time, eight cores | half an hour | 2,173 s (36 minutes), 9,097 s of processor time, 13.8 GB peak, six of seven targets passed (the M26 miter of `make mutants` failed, and `make mutants` alone passed after its fix) | `.ci/run`, 745009d |
 
@@ -194,8 +194,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   and `_ipsum` have not been laid out on the current RTL. See the
   implementation manual, Layout.
 - The two-core time of `.ci/run` on the current tree is not measured. A run
-  restricted to six cores beside synthesis took 6,164 s and a two-core run
-  beside synthesis and layout was still running after 78 minutes, so the
+  restricted to six cores beside synthesis took 6,164 s, and a two-core run
+  beside synthesis and layout was stopped unfinished after 98 minutes, so the
   90-minute limit may be exceeded (implementation manual, CI run time).
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
