@@ -478,9 +478,11 @@ review found the further cases DR28 to DR32, which the change does not remove.
      - medium
      - The control unit presents a command's request no sooner than five
        cycles after the request before it, and the next request no sooner
-       than five cycles after it. Scrub slots follow each other at the scrub
+       than five cycles after it. A scrub slot follows the scrub slot before
+       it no sooner than the scrub interval, or five cycles at a larger
        interval, so the bound holds for intervals of 5 or more.
-     - ctrl ``test_slot_spacing``; regression mutant R13
+     - ctrl ``test_slot_spacing``, ``test_scrub_rate`` and
+       ``test_command_among_scrubs``; regression mutants R13, R15 and R16
    * - DR27
      - Two engines offer frames of one port in the cycle of a release read,
        the port's head frame among them, and the round-robin picks the

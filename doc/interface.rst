@@ -822,10 +822,12 @@ command FIFO fills up behind it.
 
 A command's control slot is requested at the parser five cycles after the
 request before it at the earliest, one more than the number of ports, and the
-request after it comes five cycles later at the earliest. A scrub slot that is
-due when the scrub slot before it is accepted, with no command waiting, follows
-it in the next cycle. At a scrub interval of 5 or more the release of a frame
-at the parser output is therefore delayed by at most one control or scrub slot.
+request after it comes five cycles later at the earliest. A scrub slot is
+requested ``SCRUB_INTERVAL`` cycles after the scrub slot before it at the
+earliest, and five cycles after it at a larger interval. At an interval of 1 a
+scrub slot can therefore follow the one before it in the next cycle, and at an
+interval of 5 or more the release of a frame at the parser output is delayed
+by at most one control or scrub slot.
 When a command control slot and a scrub slot are both waiting, the control slot
 is sent first. A scrub slot reads the same entries as packets and control slots
 in pipeline order, so a scrub write-back does not undo a write.

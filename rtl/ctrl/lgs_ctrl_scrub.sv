@@ -30,11 +30,14 @@ module lgs_ctrl_scrub
   logic [ScrubIndexW-1:0] index_q;
   logic out_valid_q;
   lgs_ctrl_req_t out_q;
-  logic out_free;
   logic accept;
-  logic chain_scrub;
-  logic [GapW-1:0] gap_q;
+  logic take_cmd;
   logic take_scrub;
+  logic chain_scrub;
+  logic [GapW-1:0] age_q;
+  logic [GapW-1:0] wait_q;
+  logic [GapW-1:0] scrub_wait;
+  logic long_interval;
   lgs_ctrl_req_t scrub_req;
 
   // interval timer
@@ -61,32 +64,46 @@ module lgs_ctrl_scrub
     end
   end
 
-  // Output slot register, command requests first. A scrub that is due when the scrub before
-  // it is accepted follows in the next cycle, so an interval of 1 still scrubs in every cycle.
-  // Every other request keeps SlotSpacing cycles from the one before.
+  // Spacing from the last accepted slot. A command keeps SlotSpacing cycles from the slots
+  // before and after it, and a scrub keeps the interval, at most SlotSpacing, from a scrub
+  // before it. At an interval of 1 the next scrub is chained in the accept cycle.
+  assign long_interval = interval_i >= ScrubIntervalW'(SlotSpacing);
+
+  always_comb begin
+    if (long_interval) begin
+      scrub_wait = GapW'(SlotSpacing - 1);
+    end else if (interval_i != '0) begin
+      scrub_wait = GapW'(interval_i - 1'b1);
+    end else begin
+      scrub_wait = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q  <= GapW'(SlotSpacing - 1);
+      wait_q <= '0;
+    end else if (accept) begin
+      age_q  <= GapW'(1);
+      wait_q <= out_q.scrub ? scrub_wait : GapW'(SlotSpacing - 1);
+    end else if (age_q != GapW'(SlotSpacing - 1)) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // The register loads only once the spacing has passed, not ahead of it, so a command that
+  // arrives during the spacing still goes ahead of a waiting scrub.
   assign accept = out_valid_q && ctrl_req_ready_i;
-  assign chain_scrub = accept && out_q.scrub && pending_q && !cmd_valid_i;
-  assign out_free = !out_valid_q && gap_q == '0;
-  assign cmd_ready_o = out_free;
-  assign take_scrub = (out_free && !cmd_valid_i && pending_q) || chain_scrub;
+  assign cmd_ready_o = !out_valid_q && age_q == GapW'(SlotSpacing - 1);
+  assign take_cmd = cmd_valid_i && cmd_ready_o;
+  assign chain_scrub = accept && out_q.scrub && pending_q && !cmd_valid_i && scrub_wait == '0;
+  assign take_scrub = (!out_valid_q && !cmd_valid_i && pending_q && age_q >= wait_q) || chain_scrub;
 
   always_comb begin
     scrub_req = '0;
     scrub_req.scrub = 1'b1;
     scrub_req.op = CtrlScrub;
     scrub_req.index = 16'(index_q);
-  end
-
-  // The register stays empty in the accept cycle and the gap and loads in the last cycle of
-  // the spacing, so a command that arrives during the gap still goes ahead of a waiting scrub.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gap_q <= '0;
-    end else if (accept && !chain_scrub) begin
-      gap_q <= GapW'(SlotSpacing - 2);
-    end else if (gap_q != '0) begin
-      gap_q <= gap_q - 1'b1;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,14 +116,13 @@ module lgs_ctrl_scrub
       index_q <= index_q + 1'b1;
     end else if (accept) begin
       out_valid_q <= 1'b0;
-    end else if (out_free) begin
-      out_valid_q <= cmd_valid_i || pending_q;
-      if (cmd_valid_i) begin
-        out_q <= cmd_req_i;
-      end else if (pending_q) begin
-        out_q   <= scrub_req;
-        index_q <= index_q + 1'b1;
-      end
+    end else if (take_cmd) begin
+      out_valid_q <= 1'b1;
+      out_q <= cmd_req_i;
+    end else if (take_scrub) begin
+      out_valid_q <= 1'b1;
+      out_q <= scrub_req;
+      index_q <= index_q + 1'b1;
     end
   end
 
@@ -118,11 +134,22 @@ module lgs_ctrl_scrub
                          (ctrl_req_o), clk_i, !rst_ni)
   `LGS_ASSERT(CmdHeld_A, cmd_valid_i && !cmd_ready_o |=> cmd_valid_i && $stable(cmd_req_i), clk_i,
               !rst_ni)
-  `LGS_ASSERT(SlotSpacing_A, accept && !chain_scrub |=> !ctrl_req_valid_o [* SlotSpacing - 1],
+  `LGS_ASSERT(SlotSpacing_A, accept && !out_q.scrub |=> !ctrl_req_valid_o [* SlotSpacing - 1],
               clk_i, !rst_ni)
   `LGS_ASSERT(CommandSpacing_A,
               accept |=> !(ctrl_req_valid_o && !ctrl_req_o.scrub) [* SlotSpacing - 1], clk_i,
               !rst_ni)
+  for (genvar k = 2; k < SlotSpacing; k++) begin : g_scrub_spacing
+    `LGS_ASSERT(
+        ScrubSpacing_A,
+        accept && out_q.scrub && interval_i == ScrubIntervalW'(k) |=> !ctrl_req_valid_o [* k - 1],
+        clk_i, !rst_ni)
+  end
+  `LGS_ASSERT(ScrubSpacingMax_A,
+              accept && out_q.scrub && long_interval |=> !ctrl_req_valid_o [* SlotSpacing - 1],
+              clk_i, !rst_ni)
+  `LGS_ASSERT(CmdWait_A, cmd_valid_i && !ctrl_req_valid_o |-> ##[0:SlotSpacing-2] cmd_ready_o,
+              clk_i, !rst_ni)
   `LGS_ASSERT_NEVER(CmdNotScrub_A, cmd_valid_i && cmd_req_i.scrub, clk_i, !rst_ni)
 
 endmodule

@@ -95,7 +95,8 @@ NUM_COUNTERS = 1024
 NUM_METERS = 512
 SCRUB_WRAP = 16384
 
-# cycles from an accepted request to the next presented one, unless a scrub follows a scrub
+# cycles from an accepted command to the next presented request and from any accepted
+# request to the next command
 NUM_PORTS = 4
 SLOT_SPACING = NUM_PORTS + 1
 
@@ -271,7 +272,7 @@ class Env:
         self.in_reset = True
         self.rsp_present = False
         self.last_accept = None
-        self.chain = False
+        self.scrub_space = SLOT_SPACING
         self.presenting = False
         self.waiting = (0, 0)
         logging.getLogger("cocotb.lgs_ctrl_tb").setLevel(logging.WARNING)
@@ -369,7 +370,7 @@ class Env:
                 d.ctrl_req_ready.value = 0
                 d.tbl_req_ready.value = 0
                 self.last_accept = None
-                self.chain = False
+                self.scrub_space = SLOT_SPACING
                 self.presenting = False
                 self.waiting = (0, 0)
                 await ReadOnly()
@@ -476,44 +477,41 @@ class Env:
     def _check_spacing(self, c, ready):
         """Slot spacing on ctrl_req, checked from the command and scrub requests that wait.
 
-        A scrub accepted in cycle a while another scrub is pending and no command waits is
-        followed by that scrub in cycle a + 1. After any other accept, a request is presented
-        in the first cycle c >= a + 5 that follows a cycle in which a command or a scrub waits,
-        and a waiting command goes first.
+        After a command accepted in cycle a, the next request is presented in cycle a + 5 at the
+        earliest, and a command comes 5 cycles after any accepted request at the earliest. A
+        scrub after a scrub accepted in cycle a comes in cycle a + min(SCRUB_INTERVAL, 5) at the
+        earliest, with the interval of cycle a. A request is presented in the first cycle it may
+        be that follows a cycle in which it waits, and a waiting command goes first.
         """
         d = self.dut
         scrub_unit = d.u_dut.u_engine.u_scrub
         valid = int(d.ctrl_req_valid.value)
         cmd_wait, scrub_wait = self.waiting
-        chain = self.chain and c == self.last_accept + 1
-        due = self.last_accept is not None and c >= self.last_accept + SLOT_SPACING
+        started = self.last_accept is not None
+        cmd_due = not started or c >= self.last_accept + SLOT_SPACING
+        scrub_due = not started or c >= self.last_accept + self.scrub_space
         scrub = CTRL_REQ.unpack(int(d.ctrl_req.value))["scrub"] if valid else 0
         if valid and not self.presenting:
-            after = None if self.last_accept is None else c - self.last_accept
+            after = c - self.last_accept if started else None
             self.presented.append({"cycle": c, "scrub": scrub, "after": after})
-            if chain:
-                if not scrub:
-                    self.spacing_errors.append(f"cycle {c}: command in a chained scrub slot")
-            elif self.last_accept is not None:
-                if not due:
-                    self.spacing_errors.append(f"cycle {c}: presented {after} cycles after an "
-                                               f"accept")
-                elif not (cmd_wait or scrub_wait):
+            if started:
+                if not (cmd_wait or scrub_wait):
                     self.spacing_errors.append(f"cycle {c}: presented with nothing waiting")
                 elif scrub != (not cmd_wait):
                     self.spacing_errors.append(f"cycle {c}: scrub {scrub} with a command waiting "
                                                f"{cmd_wait}")
+                elif not (scrub_due if scrub else cmd_due):
+                    self.spacing_errors.append(f"cycle {c}: scrub {scrub} presented {after} "
+                                               f"cycles after an accept")
             self.presenting = True
-        elif not valid and chain:
-            self.spacing_errors.append(f"cycle {c}: chained scrub not presented, last accept "
-                                       f"{self.last_accept}")
-        elif not valid and due and (cmd_wait or scrub_wait):
-            self.spacing_errors.append(f"cycle {c}: waiting request not presented, last accept "
-                                       f"{self.last_accept}")
+        elif not valid and started and (cmd_due if cmd_wait else scrub_wait and scrub_due):
+            self.spacing_errors.append(f"cycle {c}: waiting request not presented, command "
+                                       f"{cmd_wait}, last accept {self.last_accept}")
         self.waiting = (int(scrub_unit.cmd_valid_i.value), int(scrub_unit.pending_q.value))
         if valid and ready:
+            interval = int(scrub_unit.interval_i.value)
             self.last_accept = c
-            self.chain = bool(scrub) and self.waiting == (0, 1)
+            self.scrub_space = min(max(interval, 1), SLOT_SPACING) if scrub else SLOT_SPACING
             self.presenting = False
 
     # firmware-style access

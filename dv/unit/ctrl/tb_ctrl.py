@@ -1182,7 +1182,8 @@ async def test_slot_spacing(dut):
         def accepted():
             return sorted((r["cycle"], r["scrub"]) for r in env.ctrl_reqs + env.scrubs)
 
-        # a scrub follows a scrub in the next cycle, every other request 5 cycles later
+        # at an interval of 1 a scrub follows a scrub in the next cycle, every other request
+        # comes 5 cycles later
         def expected(got):
             cycle, last = got[0]
             want = [(cycle, last)]
@@ -1305,7 +1306,8 @@ async def test_slot_spacing(dut):
             await stop_scrubs()
             checked()
 
-        # random readiness and slot latency with a short interval, checked by the monitor
+        # random readiness and slot latency with a short interval, checked by the monitor, and
+        # scrubs closer than the slot spacing only at the interval
         async def random_ready():
             env.slot_latency = (1, 8)
             env.slot_ready_prob = 0.5
@@ -1318,8 +1320,8 @@ async def test_slot_spacing(dut):
             await stop_scrubs()
             assert len(env.ctrl_reqs) == 40 and len(env.scrubs) > 40
             assert len(env.presented) == len(env.ctrl_reqs) + len(env.scrubs)
-            chained = [p for p in env.presented if p["after"] == 1]
-            assert chained and all(p["scrub"] for p in chained), chained
+            close = [p for p in env.presented if p["after"] and p["after"] < SLOT_SPACING]
+            assert close and all(p["scrub"] and p["after"] >= 3 for p in close), close
             checked()
 
         for case in (command_behind_scrub, scrub_behind_command, commands_between_scrubs,
@@ -1327,6 +1329,85 @@ async def test_slot_spacing(dut):
             await case()
 
     await run(dut, body, 100000)
+
+
+@cocotb.test()
+async def test_scrub_rate(dut):
+    async def body(env):
+        window = 640
+        for interval in range(1, 9):
+            assert await env.write(SCRUB_INTERVAL, 0) == OKAY
+            await env.cycles(5)
+            first_index = await env.read_ok(SCRUB_INDEX)
+            env.clear_logs()
+            assert await env.write(SCRUB_INTERVAL, interval) == OKAY
+            start = env.w_handshakes[-1]
+            while env.cycle < start + window:
+                await RisingEdge(env.dut.clk)
+            index = await env.read_ok(SCRUB_INDEX)
+            cycles = [s["cycle"] for s in env.scrubs]
+            counted = len([c for c in cycles if c <= start + window])
+            least = (window - interval - SLOT_SPACING) // interval
+            assert least <= counted <= window // interval, (interval, counted)
+            assert counted <= (index - first_index) % SCRUB_WRAP <= len(cycles) + 1, \
+                (interval, index - first_index, counted)
+
+            # evenly spaced from the first one
+            assert cycles[0] - start <= interval + SLOT_SPACING, (interval, cycles[0] - start)
+            gaps = {b - a for a, b in zip(cycles, cycles[1:])}
+            assert gaps == {interval}, (interval, sorted(gaps))
+        assert await env.write(SCRUB_INTERVAL, 0) == OKAY
+        await env.cycles(2 * SLOT_SPACING)
+
+    await run(dut, body, 20000)
+
+
+@cocotb.test()
+async def test_command_among_scrubs(dut):
+    async def body(env):
+        def scrub_cycles(first, last):
+            return [s["cycle"] for s in env.scrubs if first < s["cycle"] < last]
+
+        def gaps(cycles):
+            return {b - a for a, b in zip(cycles, cycles[1:])}
+
+        # one command among scrubs below the slot spacing
+        for interval in (2, 3):
+            assert await env.write(SCRUB_INTERVAL, interval) == OKAY
+            await env.cycles(4 * SLOT_SPACING)
+            env.clear_logs()
+            rsp = await env.command(desc(OP_REG_READ, tag=interval, stage=1, index=interval))
+            assert rsp["status"] == ST_OK and rsp["tag"] == interval
+            await env.cycles(20 * interval)
+            assert await env.write(SCRUB_INTERVAL, 0) == OKAY
+            await env.cycles(2 * SLOT_SPACING)
+
+            [command] = [r["cycle"] for r in env.ctrl_reqs]
+            before = scrub_cycles(0, command)
+            after = scrub_cycles(command, env.cycle)
+            assert len(before) >= 4 and len(after) >= 20, (before, command, after)
+            assert command - before[-1] == SLOT_SPACING, (before[-3:], command)
+            assert after[0] - command == SLOT_SPACING, (command, after[:3])
+            assert gaps(before) == {interval}, (interval, before)
+            assert gaps(after) == {interval}, (interval, after)
+            indices = [s["index"] for s in env.scrubs]
+            assert indices == list(range(indices[0], indices[0] + len(indices))), indices
+
+        # at intervals of 5 or more any two slots are 5 cycles apart
+        for interval in (5, 6):
+            assert await env.write(SCRUB_INTERVAL, interval) == OKAY
+            await env.cycles(4 * SLOT_SPACING)
+            env.clear_logs()
+            for tag in range(16):
+                rsp = await env.command(desc(OP_REG_READ, tag=tag, stage=2, index=tag))
+                assert rsp["status"] == ST_OK and rsp["tag"] == tag
+            assert await env.write(SCRUB_INTERVAL, 0) == OKAY
+            await env.cycles(2 * SLOT_SPACING)
+            slots = sorted(r["cycle"] for r in env.ctrl_reqs + env.scrubs)
+            assert len(env.ctrl_reqs) == 16 and len(env.scrubs) > 16
+            assert min(gaps(slots)) >= SLOT_SPACING, (interval, slots)
+
+    await run(dut, body, 40000)
 
 
 @cocotb.test()
