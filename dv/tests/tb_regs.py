@@ -5,10 +5,15 @@ from cocotb.triggers import FallingEdge, ReadOnly
 from env import regs
 from env.axil import Axil, RawAxil
 from env.harness import Harness
+from env.monitor import SLOT_SCRUB, SlotMonitor
 
 ALL_ONES = 0xFFFFFFFF
 READY_OUTPUTS = ("s_axil_awready", "s_axil_wready", "s_axil_arready")
 RESPONSE_OUTPUTS = ("s_axil_bvalid", "s_axil_rvalid")
+SCRUB_WRAP = 1 << 14
+SCRUB_WINDOW = 640
+SCRUB_SETTLE = 64
+SCRUB_RATE_TAG = "scrub rate:"
 
 
 def readies(dut):
@@ -210,3 +215,80 @@ async def address_low_bits_ignored(dut):
         if data != 0:
             errors.append(f"IRQ_ENABLE not cleared after +{low}")
     assert not errors, "\n".join(errors)
+
+
+def scrub_bounds(window, interval):
+    """Lowest and highest number of scrub slots that a run of `window` cycles may issue.
+
+    No cycle count is stated from a SCRUB_INTERVAL write to the restart of the interval
+    count, nor from a read handshake to the sampled index. The run is therefore bounded by
+    two writes of the register, whose delays are the same and cancel, and the index is read
+    only after the scrubber has stopped. Register reads are not commands and take no control
+    slot, and none falls inside the run anyway. With no command waiting, the slots fall
+    exactly `interval` cycles apart, the first one at most one interval after the restart,
+    which leaves two counts: ceil(window / interval) - 1 and ceil(window / interval).
+    """
+    most = -(-window // interval)
+    return most - 1, most
+
+
+async def write_handshake(raw_axil, address, value):
+    resp, aw_cycle, w_cycle = await raw_axil.write(address, value)
+    assert resp == regs.RESP_OKAY, f"write 0x{address:04x}: resp {resp}"
+    return max(aw_cycle, w_cycle)
+
+
+async def read_index(raw_axil):
+    data, resp, _ = await raw_axil.read(regs.SCRUB_INDEX)
+    assert resp == regs.RESP_OKAY, f"SCRUB_INDEX read: resp {resp}"
+    return data
+
+
+@cocotb.test()
+async def scrub_rate(dut):
+    """Without traffic or commands, SCRUB_INDEX advances by one slot every SCRUB_INTERVAL
+    cycles at intervals 1 to 8, and the scrub slots leave the parser that far apart."""
+    harness = Harness(dut, watchdog_cycles=200000)
+    raw_axil = RawAxil(dut, harness)
+    monitor = SlotMonitor(dut, harness)
+    await harness.start()
+    rate_errors = []
+    for interval in range(1, 9):
+        await write_handshake(raw_axil, regs.SCRUB_INTERVAL, 0)
+        await harness.cycles(8)
+        first_index = await read_index(raw_axil)
+        assert first_index < SCRUB_WRAP, f"SCRUB_INDEX {first_index:#x} above bit 13"
+
+        # run window between the handshakes of the two writes
+        start = await write_handshake(raw_axil, regs.SCRUB_INTERVAL, interval)
+        while harness.cycle < start + SCRUB_WINDOW - 1:
+            await FallingEdge(dut.clk)
+        stop = await write_handshake(raw_axil, regs.SCRUB_INTERVAL, 0)
+        window = stop - start
+        await harness.cycles(SCRUB_SETTLE)
+        last_index = await read_index(raw_axil)
+        await harness.cycles(SCRUB_SETTLE)
+        assert await read_index(raw_axil) == last_index, \
+            f"interval {interval}: SCRUB_INDEX moves after SCRUB_INTERVAL was written 0"
+
+        issued = (last_index - first_index) % SCRUB_WRAP
+        low, high = scrub_bounds(window, interval)
+        slots = [slot for slot in monitor.slots if slot.kind == SLOT_SCRUB and slot.cycle > start]
+        indices = [slot.index % SCRUB_WRAP for slot in slots]
+        expected_indices = [(first_index + n) % SCRUB_WRAP for n in range(issued)]
+        gaps = sorted({b.cycle - a.cycle for a, b in zip(slots, slots[1:])})
+        dut._log.info("interval %d: %d slots in %d cycles (expected %d to %d), "
+                      "%d at the parser output, gaps %s", interval, issued, window, low, high,
+                      len(slots), gaps)
+        if not low <= issued <= high:
+            rate_errors.append(f"interval {interval}: SCRUB_INDEX advanced {issued} in {window} "
+                               f"cycles, expected {low} to {high}")
+        if indices != expected_indices:
+            rate_errors.append(f"interval {interval}: {len(slots)} scrub slots at the parser output "
+                               f"from index {indices[0] if indices else None}, against {issued} "
+                               f"from {first_index}")
+        if gaps and gaps != [interval]:
+            rate_errors.append(f"interval {interval}: scrub slots {gaps} cycles apart")
+        monitor.slots.clear()
+
+    assert not rate_errors, SCRUB_RATE_TAG + " " + "; ".join(rate_errors)
