@@ -320,9 +320,3 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   instance of the checksum step keeps three register stages of a record that
   nothing reads, and `image_o` of both instances passes one level of logic
   after its flop.
-- Below an interval of 5 the scrubber does not issue a slot every
-  `SCRUB_INTERVAL` cycles. At intervals 2 to 4 it issues pairs of slots one
-  cycle apart with five cycles between pairs, so at interval 2 `SCRUB_INDEX`
-  advances 213 in 640 cycles against 319 or 320, and at intervals 3 and 4 the
-  count is right but the slots are unevenly spaced. `tb_regs.scrub_rate`
-  fails on it and is listed in `dv/known_failures.txt`.
