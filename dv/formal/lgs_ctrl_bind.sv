@@ -20,3 +20,17 @@ bind lgs_ctrl_cmd lgs_ctrl_cmd_sva u_cmd_sva (
     .rsp_push_i (rsp_push_o),
     .rsp_entry_i(rsp_entry_o)
 );
+
+bind lgs_ctrl_scrub lgs_ctrl_scrub_sva u_scrub_sva (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .interval_i      (interval_i),
+    .restart_i       (restart_i),
+    .index_i         (index_o),
+    .cmd_valid_i     (cmd_valid_i),
+    .cmd_req_i       (cmd_req_i),
+    .cmd_ready_i     (cmd_ready_o),
+    .ctrl_req_valid_i(ctrl_req_valid_o),
+    .ctrl_req_i      (ctrl_req_o),
+    .ctrl_req_ready_i(ctrl_req_ready_i)
+);

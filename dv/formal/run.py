@@ -14,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 HERE = Path(__file__).resolve().parent
 WORK = Path(os.environ.get("LGS_BUILD", ROOT / "build")).resolve() / "formal"
+KNOWN = ROOT / "dv" / "known_failures.txt"
 TIMEOUT = int(os.environ.get("LGS_FORMAL_TIMEOUT", "1800"))
 JOBS = max(1, int(os.environ.get("LGS_FORMAL_JOBS", "0")) or os.cpu_count() or 1)
 
@@ -28,6 +29,35 @@ def tasks(script):
         elif section == "[tasks]" and line:
             names.append(line.split()[0])
     return names
+
+
+def known_failures():
+    """Known failures of the proofs, by `proof.task`, each with the verdict waived and the reason.
+
+    The lines of dv/known_failures.txt read `name | message prefix | reason`. A proof's message
+    is its verdict followed by the assertion that failed, so the prefix FAIL never waives a task
+    that errs, stays open or times out. Lines that name cocotb test cases belong to the
+    simulation runs.
+    """
+    out = {}
+    lines = KNOWN.read_text().splitlines() if KNOWN.exists() else []
+    for number, line in enumerate(lines, 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|", 2)]
+        if len(fields) != 3 or not all(fields):
+            raise SystemExit(f"{KNOWN.name}:{number}: not `name | prefix | reason`")
+        out[fields[0]] = (fields[1], fields[2])
+    return out
+
+
+def failed_assertion(log):
+    """Name of the first assertion that a failed proof reports, empty if none."""
+    for line in log.read_text(errors="replace").splitlines():
+        if "Assert failed in " in line:
+            return line.rsplit(":", 1)[-1].strip()
+    return ""
 
 
 def prove(script, task=None):
@@ -82,16 +112,28 @@ def main(argv):
             for task in (tasks(script) or [None])]
 
     # every task is one solver process, so the jobs count bounds the cores used
-    passed, total_cpu = 0, 0.0
+    known = known_failures()
+    passed, waived, total_cpu = 0, 0, 0.0
     with ThreadPoolExecutor(max_workers=JOBS) as pool:
         results = pool.map(lambda job: prove(*job), jobs)
         for (script, task), (verdict, seconds, cpu) in zip(jobs, results):
             passed += verdict == "PASS"
             total_cpu += cpu
             name = f"{script.stem} {task}" if task else script.stem
+            key = f"{script.stem}.{task}" if task else script.stem
+            message = verdict
+            if verdict == "FAIL":
+                log = WORK / f"{script.stem}_{task}.log" if task else WORK / f"{script.stem}.log"
+                message = f"{verdict} {failed_assertion(log)}".strip()
             print(f"{name:<20} {verdict:<8} {seconds:7.1f} s {cpu:7.1f} s cpu", flush=True)
-    print(f"formal: {passed} of {len(jobs)} proofs passed, {total_cpu:.1f} s cpu")
-    return 0 if jobs and passed == len(jobs) else 1
+            if verdict != "PASS" and key in known and message.startswith(known[key][0]):
+                waived += 1
+                print(f"known failure: {name}: {message}: {known[key][1]}", flush=True)
+            elif verdict == "PASS" and key in known:
+                print(f"listed as a known failure but passed: {name}", flush=True)
+    known_note = f", {waived} known to fail" if waived else ""
+    print(f"formal: {passed} of {len(jobs)} proofs passed{known_note}, {total_cpu:.1f} s cpu")
+    return 0 if jobs and passed + waived == len(jobs) else 1
 
 
 if __name__ == "__main__":

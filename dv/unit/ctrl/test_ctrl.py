@@ -11,6 +11,7 @@ FORMAL = HERE.parents[1] / "formal"
 CHECKERS = [
     FORMAL / "lgs_ctrl_cmd_sva.sv",
     FORMAL / "lgs_ctrl_stats_sva.sv",
+    FORMAL / "lgs_ctrl_scrub_sva.sv",
     FORMAL / "lgs_fifo_sva.sv",
     FORMAL / "lgs_fifo_bind.sv",
     FORMAL / "lgs_ctrl_bind.sv",

@@ -79,7 +79,7 @@ be run one at a time.
 | `make test-top` | the top-level tests on the two-stage build (exact depth 256, stateful depth 1,024) with traffic on all four ports, with coverage collected |
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
-| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the parser's finish register and admission rules, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
+| `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, control and scrub slot spacing, SECDED, stateful forwarding, parser output order, the parser's finish register and admission rules, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
 | `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug in one combined copy of the RTL, selected at run time by `+lgs_mutant` so that one build of each unit testbench serves all of its rows, and run against its test; then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
 | `make targets` | the one-, eight- and twelve-stage top-level tests, the small- and large-size range ends, the exact-table stash drain and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
@@ -276,6 +276,11 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   excludes scrub steps, errors during a move and a second operation on the
   tracked key. The lane credit and in-flight proofs are per unit or bounded.
   See the implementation manual, Formal proof bounds.
+- The scrubber does not space scrub slots by the interval at intervals of 2
+  to 4. With no command and ready high, scrub slots are accepted at gaps of 5
+  and 1 in turn at intervals 2 and 3, and of 5, 5, 5 and 1 at interval 4. The
+  `interval` task of the `ctrl_scrub` proof fails on it and is listed in
+  `dv/known_failures.txt`. See Property proofs, Control and scrub slots.
 - The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
   miter, because eqy compares from any state and cannot take the input
   bound (M26) or the invariant of the unreset argument buffer (M28) that
