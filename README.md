@@ -276,11 +276,6 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   excludes scrub steps, errors during a move and a second operation on the
   tracked key. The lane credit and in-flight proofs are per unit or bounded.
   See the implementation manual, Formal proof bounds.
-- The scrubber does not space scrub slots by the interval at intervals of 2
-  to 4. With no command and ready high, scrub slots are accepted at gaps of 5
-  and 1 in turn at intervals 2 and 3, and of 5, 5, 5 and 1 at interval 4. The
-  `interval` task of the `ctrl_scrub` proof fails on it and is listed in
-  `dv/known_failures.txt`. See Property proofs, Control and scrub slots.
 - The mutants M26 and M28 are the two waivers, each backed by its SymbiYosys
   miter, because eqy compares from any state and cannot take the input
   bound (M26) or the invariant of the unreset argument buffer (M28) that
