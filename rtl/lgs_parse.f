@@ -28,5 +28,8 @@ rtl/parse/lgs_parse_arbiter_meta.sv
 rtl/parse/lgs_parse_arbiter_slice.sv
 rtl/parse/lgs_parse_arbiter.sv
 rtl/parse/lgs_parse_region.sv
+rtl/parse/lgs_parse_csum_sent.sv
+rtl/parse/lgs_parse_csum_meta.sv
+rtl/parse/lgs_parse_csum_slice.sv
 rtl/parse/lgs_parse_csum.sv
 rtl/parse/lgs_parse.sv

@@ -26,7 +26,7 @@ UNITS = lgs_port_in lgs_ctrl_host lgs_ctrl_engine lgs_ctrl \
   lgs_parse_extract lgs_parse_place lgs_parse_finish \
   lgs_parse_engine lgs_parse_store lgs_parse_policy lgs_parse_tcam lgs_parse_dispatch \
   lgs_parse_fetch lgs_parse_order lgs_parse_reorder lgs_parse_arbiter lgs_parse_region \
-  lgs_parse_csum lgs_parse \
+  lgs_parse_csum_sent lgs_parse_csum_meta lgs_parse_csum_slice lgs_parse_csum lgs_parse \
   lgs_xbar_slice lgs_xbar_crc lgs_xbar_hash lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
   lgs_action_mem lgs_action lgs_salu lgs_cntmtr lgs_stage_out_slice lgs_stage_out lgs_stage \
   lgs_top
@@ -42,7 +42,7 @@ LEAVES ?= lgs_port_in lgs_ctrl_host lgs_ctrl_engine \
   lgs_parse_dispatch lgs_parse_fetch lgs_parse_order \
   lgs_parse_finish_offer lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
   lgs_parse_arbiter_slice \
-  lgs_parse_region lgs_parse_csum \
+  lgs_parse_region lgs_parse_csum_sent lgs_parse_csum_meta lgs_parse_csum_slice \
   lgs_xbar_slice lgs_xbar_crc lgs_exact lgs_tcam lgs_action_group lgs_action_copy \
   lgs_salu lgs_cntmtr lgs_stage_out_slice
 LAYOUT_WORK ?= $(abspath ../build/pnr)

@@ -49,7 +49,8 @@ CHILDREN_lgs_top = lgs_port_in lgs_parse lgs_stage lgs_deparse lgs_ctrl
 CHILDREN_lgs_parse = lgs_parse_engine lgs_parse_tcam lgs_parse_dispatch lgs_parse_fetch \
   lgs_parse_order lgs_parse_reorder lgs_parse_arbiter lgs_parse_csum
 CHILDREN_lgs_parse_tcam = lgs_parse_store lgs_parse_policy
-CHILDREN_lgs_parse_csum = lgs_parse_region
+CHILDREN_lgs_parse_csum = lgs_parse_region lgs_parse_csum_sent lgs_parse_csum_meta \
+  lgs_parse_csum_slice
 CHILDREN_lgs_parse_engine = lgs_parse_ctx lgs_parse_key lgs_parse_hit lgs_parse_step \
   lgs_parse_window lgs_parse_run lgs_parse_extract lgs_parse_place lgs_parse_finish
 CHILDREN_lgs_parse_ctx = lgs_parse_ctx_ctrl lgs_parse_ctx_window lgs_parse_ctx_phv

@@ -383,4 +383,20 @@ package lgs_parse_pkg;
   localparam int unsigned ArbiterSliceW = 128;
   localparam int unsigned ArbiterSlices = (PhvW + ArbiterSliceW - 1) / ArbiterSliceW;
 
+  // checksum unit leaves: the header id map and sent mask by image bytes, and the phv held
+  // beside the region sums
+  localparam int unsigned CsumSentBytes = 64;
+  localparam int unsigned CsumSentSlices = ImageBytes / CsumSentBytes;
+  localparam int unsigned CsumSentSliceW = $clog2(CsumSentSlices);
+  localparam int unsigned CsumHoldW = 512;
+  localparam int unsigned CsumHoldSlices = PhvW / CsumHoldW;
+
+  // region sum request of one checksum level
+  typedef struct packed {
+    logic        valid;
+    logic [7:0]  start;
+    logic [7:0]  skip;
+    logic [15:0] addr_sum;
+  } lgs_csum_req_t;
+
 endpackage
