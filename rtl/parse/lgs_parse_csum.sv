@@ -47,6 +47,7 @@ module lgs_parse_csum
 
   // metadata, parse error event and region requests
   lgs_csum_req_t [CsumLevels-1:0]       req;
+  lgs_meta_t                            meta;
   logic          [CsumLevels-1:0]       sum_valid;
   logic          [CsumLevels-1:0][15:0] l4_sum;
 
@@ -62,8 +63,7 @@ module lgs_parse_csum
       .meta_i      (slot_i.meta),
       .perr_evt_i  (perr_evt_i),
       .req_o       (req),
-      .sum_i       (l4_sum),
-      .meta_o      (slot_o.meta),
+      .meta_o      (meta),
       .perr_evt_o  (perr_evt_o)
   );
 
@@ -81,8 +81,6 @@ module lgs_parse_csum
         .phv_o (phv_out[s*CsumHoldW+:CsumHoldW])
     );
   end
-
-  assign slot_o.phv = lgs_phv_t'(phv_out);
 
   // region sums of every level from its l4 header on, over the sent bytes of the slot
   logic [ImageBytes-1:0][7:0] image;
@@ -105,6 +103,15 @@ module lgs_parse_csum
         .valid_o   (sum_valid[level]),
         .sum_o     (l4_sum[level])
     );
+  end
+
+  // the sums come straight from the region registers, zero for a level without l4 header
+  always_comb begin
+    slot_o.meta = meta;
+    for (int unsigned level = 0; level < CsumLevels; level++) begin
+      slot_o.meta.csum[level].l4_sum = l4_sum[level];
+    end
+    slot_o.phv = lgs_phv_t'(phv_out);
   end
 
 `ifndef SYNTHESIS

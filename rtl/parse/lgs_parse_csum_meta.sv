@@ -19,12 +19,9 @@ module lgs_parse_csum_meta
     input lgs_meta_t     meta_i,
     input lgs_perr_evt_t perr_evt_i,
 
-    // region requests and sums
-    output lgs_csum_req_t [CsumLevels-1:0]       req_o,
-    input  logic          [CsumLevels-1:0][15:0] sum_i,
-
-    output lgs_meta_t     meta_o,
-    output lgs_perr_evt_t perr_evt_o
+    output lgs_csum_req_t [CsumLevels-1:0] req_o,
+    output lgs_meta_t                      meta_o,
+    output lgs_perr_evt_t                  perr_evt_o
 );
 
   localparam int unsigned Depth = CsumRegionLatency;
@@ -78,8 +75,17 @@ module lgs_parse_csum_meta
 
   assign req_o = req_q;
 
-  // the slot waits beside the region sums
-  held_t [Depth-1:0] held_q;
+  // The slot waits beside the region sums. Its address sums are held as zero, because the
+  // parent puts the region sums in their place, and the leaf then passes no sum through.
+  lgs_meta_t             meta;
+  held_t     [Depth-1:0] held_q;
+
+  always_comb begin
+    meta = meta_i;
+    for (int unsigned level = 0; level < CsumLevels; level++) begin
+      meta.csum[level].l4_sum = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,7 +93,7 @@ module lgs_parse_csum_meta
         held_q[s] <= '0;
       end
     end else begin
-      held_q[0] <= '{meta: meta_i, perr_evt: perr_evt_i};
+      held_q[0] <= '{meta: meta, perr_evt: perr_evt_i};
       for (int s = 1; s < Depth; s++) begin
         held_q[s] <= held_q[s-1];
       end
@@ -95,14 +101,7 @@ module lgs_parse_csum_meta
     end
   end
 
-  // the sums come straight from the region registers, zero for a level without l4 header
-  always_comb begin
-    meta_o = held_q[Depth-1].meta;
-    for (int unsigned level = 0; level < CsumLevels; level++) begin
-      meta_o.csum[level].l4_sum = sum_i[level];
-    end
-  end
-
+  assign meta_o     = held_q[Depth-1].meta;
   assign perr_evt_o = held_q[Depth-1].perr_evt;
 
 `ifndef SYNTHESIS
