@@ -35,15 +35,15 @@ Revisions
 ``make synth`` ran on the current RTL, with the current constraint and the
 reset checks, for every unit except the parse engine, ``lgs_parse`` and
 ``lgs_top`` (each row names the revision it ran on, whose RTL of the unit is
-the current one). The input port, the lane and the parser's checksum leaf were
-run by their designers in a folder of their own and their models taken from
-there. The hit leaf with both banks of the parse configuration (52,099 input
-buffers) took 5 hours 22 minutes, most of it in its repair, and the key leaf 6
-hours 20 minutes, most of it in its model sessions, each beside other units,
-layouts and CI runs. The parse engine was still in its timing session when the
-working session ended, so ``lgs_parse`` and ``lgs_top`` could not follow.
-Their rows are of 2e85880, and the release from the stage flops of
-``lgs_top`` to the units is not yet timed.
+the current one). The input port, the lane and the parser's checksum unit with
+its leaves were run by their designers in a folder of their own and their
+models taken from there. The hit leaf with both banks of the parse
+configuration (52,099 input buffers) took 5 hours 22 minutes, most of it in its
+repair, and the key leaf 6 hours 20 minutes, most of it in its model sessions,
+each beside other units, layouts and CI runs. The parse engine was still in its
+timing session when the working session ended, so ``lgs_parse`` and ``lgs_top``
+could not follow. Their rows are of 2e85880, and the release from the stage
+flops of ``lgs_top`` to the units is not yet timed.
 
 Units
 ~~~~~
@@ -469,15 +469,42 @@ model.
      - 62.5
      - 0
      - 2e4d14e
-   * - ``lgs_parse_csum`` (74,117 of its own)
-     - 94,579
+   * - ``lgs_parse_csum_sent``
+     - 13,079
      - 0
-     - 617.6
+     - 632.4
+     - 17.1
+     - 1177.1
+     - 98.5
+     - 0
+     - 006cbc4
+   * - ``lgs_parse_csum_meta``
+     - 1,623
+     - 0
+     - 921.7
+     - 17.1
+     - 1216.0
+     - 79.2
+     - 0
+     - d8019b8
+   * - ``lgs_parse_csum_slice``
+     - 2,561
+     - 0
+     - 1151.8
      - 28.1
-     - 1139.3
-     - 108.6
+     - 1177.6
+     - 95.8
      - 0
-     - 2f9bc55
+     - 006cbc4
+   * - ``lgs_parse_csum`` (2 of its own)
+     - 92,330
+     - 0
+     - 539.5
+     - 48.4
+     - 1115.3
+     - 93.5
+     - 0
+     - d8019b8
    * - ``lgs_parse``
      - 4,257,336
      - 240
@@ -705,17 +732,29 @@ not yet cover the whole block. ``lgs_action`` holds 162,338 cells of its own,
 ``lgs_stage`` 12,672, ``lgs_xbar_hash`` 4,594, ``lgs_parse_engine`` 2,082,
 ``lgs_stage_out`` 768 (its metadata register) and ``lgs_parse_ctx`` 124.
 
-Eight leaves are above the 40,000 cells of a layout leaf: ``lgs_parse_csum``
-(94,579 cells, 74,117 of them its own, most of them the copy of the
-deparser's header id banks and the per-byte select of the sent bytes),
+Seven leaves are above the 40,000 cells of a layout leaf:
 ``lgs_parse_key`` (56,537), ``lgs_parse_store`` (53,837),
 ``lgs_deparse_pack_low`` (45,655), ``lgs_action_copy`` (45,446),
 ``lgs_parse_hit`` (101,715 with both banks of the parse configuration),
-``lgs_parse_place`` (42,995) and ``lgs_cntmtr``
-(41,721). The header id copy of the checksum leaf could be a leaf of its own,
-which has not been done. The parser's engine leaves are cut only at the three
-registers of the step, as the architecture requires, and the counter and meter
-is laid out at full size because its sizes are fixed.
+``lgs_parse_place`` (42,995) and ``lgs_cntmtr`` (41,721). The parser's engine
+leaves are cut only at the three registers of the step, as the architecture
+requires, and the counter and meter is laid out at full size because its sizes
+are fixed.
+
+The parser's checksum unit ``lgs_parse_csum`` was one leaf of 94,579 cells with
+its two regions, 74,117 of them its own, most of them the copy of the
+deparser's header id banks and the per-byte select of the sent bytes. It is
+now cut into leaves beside the two regions, with the same behaviour at its
+ports. Each of four ``lgs_parse_csum_sent`` leaves holds the header id copy (a
+shadow and two banks) of 64 image bytes and registers the sent bytes among
+them (13,079 cells, 464 pins). ``lgs_parse_csum_meta`` holds the slot's
+metadata and parse error event for the two cycles of the region sums and
+registers the region requests (1,623 cells, 958 pins). Each of seven
+``lgs_parse_csum_slice`` leaves holds 512 bits of the PHV for the same two
+cycles (2,561 cells, 1,026 pins). The unit totals 92,330 cells, two of them its
+own (the tie cells of the slice numbers). The sent-byte register is reset,
+unlike the one it replaces, so that the only output of its leaf is known after
+reset, as the reset check requires. The regions ignore it while idle.
 
 The second bank of the parse configuration, which lets a commit run without
 pausing admission (design review DR17 and DR22), costs cells and pins. Each of
@@ -800,7 +839,8 @@ entries, ``lgs_exact`` at depth 256), and the others at full size.
        ``_ctx_window`` and 14 ``_ctx_phv``; ``lgs_parse_store`` (16 entries
        each, eight of them) and ``lgs_parse_policy``; ``lgs_parse_dispatch``,
        ``_fetch``, ``_order``, per port 30 ``_reorder_slice``, the output
-       arbiter's ``_arbiter_meta`` and 28 ``_arbiter_slice``, ``_csum`` and its
+       arbiter's ``_arbiter_meta`` and 28 ``_arbiter_slice``, the checksum
+       unit's four ``_csum_sent``, ``_csum_meta``, seven ``_csum_slice`` and
        two ``_region``
    * - ``lgs_stage``
      - ``lgs_xbar_slice``, ``lgs_xbar_crc``, ``lgs_exact`` (depth 256),
@@ -833,13 +873,13 @@ perimeter than 40% leaves them. Pins go on M4 and M5, and on the leaves with
 the most pins also on M6 and M7 (``lgs_xbar_slice``, ``lgs_parse_ctx_window``,
 ``_ctx_phv``, ``lgs_parse_fetch``, ``lgs_parse_place``,
 ``lgs_parse_finish_slice``, ``_reorder_slice``, ``_arbiter_meta``,
-``_arbiter_slice``, ``lgs_deparse_build``, ``_csum``, ``_ipsum``, ``_ipv4``,
-``_pack_low``, ``_pack_high``, ``_beat`` and ``lgs_stage_out_slice``), which
-holds 1.75 times as many pins on the same perimeter. The utilization is lowered
-to 30% for ``lgs_deparse_pack_low`` and ``_pack_high``, 25% for
-``lgs_xbar_slice`` and 16% for ``lgs_deparse_build``, each from the perimeter
-that pin placement asked for at 40%. It is raised to 60% for ``lgs_port_in``,
-which is mostly RAM macros.
+``_arbiter_slice``, ``_csum_meta``, ``_csum_slice``, ``lgs_deparse_build``,
+``_csum``, ``_ipsum``, ``_ipv4``, ``_pack_low``, ``_pack_high``, ``_beat`` and
+``lgs_stage_out_slice``), which holds 1.75 times as many pins on the same
+perimeter. The utilization is lowered to 30% for ``lgs_deparse_pack_low`` and
+``_pack_high``, 25% for ``lgs_xbar_slice`` and 16% for ``lgs_deparse_build``,
+each from the perimeter that pin placement asked for at 40%. It is raised to
+60% for ``lgs_port_in``, which is mostly RAM macros.
 
 Detailed placement of ``lgs_cntmtr`` searches up to 200 um for a legal site,
 because three tie cells of RAM macro inputs were left under the macros' halo
@@ -882,7 +922,8 @@ started.
 Every other row ran with the earlier output minimum of 0 ps, so its hold at
 the outputs is not checked against the current constraint. Of the leaves
 changed by the latest work, ``lgs_port_in``, ``lgs_ctrl_engine``,
-``lgs_parse_store``, ``_policy``, ``_key``, ``_hit``, ``_csum``,
+``lgs_parse_store``, ``_policy``, ``_key``, ``_hit``, the checksum unit's
+leaves ``_csum_sent``, ``_csum_meta`` and ``_csum_slice``,
 ``lgs_deparse_build`` and ``_ipsum`` have not been laid out on the current
 RTL. ``make pnr`` has therefore not passed on the
 current RTL, and release 1.0 is not declared.

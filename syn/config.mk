@@ -103,12 +103,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) \
 # positions on M4 to M7 at 40%, about 1,610 of them on M4 and M5, the PHV
 # slice 547 pins against about 1,630 and 930, the stage output slice 2,021
 # pins against 3,296 positions on M4 to M7, and the run placer 4,895 pins
-# against 4,764 positions on M4 and M5.
+# against 4,764 positions on M4 and M5. The checksum unit's PHV slice has 1,026
+# pins against about 2,500 positions on M4 to M7 at 40% and 1,430 on M4 and
+# M5, and its metadata leaf 958 against about 1,900 and 1,090.
 FOUR_PIN_LAYER_LEAVES = lgs_xbar_slice lgs_parse_ctx_window lgs_parse_ctx_phv \
   lgs_deparse_build lgs_deparse_csum lgs_deparse_ipsum lgs_deparse_pack_low \
   lgs_deparse_pack_high lgs_deparse_beat lgs_stage_out_slice lgs_parse_fetch
 FOUR_PIN_LAYER_LEAVES += lgs_parse_finish_slice lgs_parse_reorder_slice lgs_parse_arbiter_meta \
-  lgs_parse_arbiter_slice lgs_parse_place lgs_deparse_ipv4
+  lgs_parse_arbiter_slice lgs_parse_place lgs_deparse_ipv4 lgs_parse_csum_meta \
+  lgs_parse_csum_slice
 export IO_PLACER_H = $(strip M4 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M6))
 export IO_PLACER_V = $(strip M5 $(if $(filter $(UNIT),$(FOUR_PIN_LAYER_LEAVES)),M7))
 

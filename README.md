@@ -190,8 +190,9 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   inputs, -50 ps on outputs) and 12 more met it only under the earlier output
   minimum of 0 ps. Of the leaves whose RTL the latest work changed,
   `lgs_parse_order` met, and `lgs_port_in`, `lgs_ctrl_engine`,
-  `lgs_parse_store`, `_policy`, `_key`, `_hit`, `_csum`, `lgs_deparse_build`
-  and `_ipsum` have not been laid out on the current RTL. See the
+  `lgs_parse_store`, `_policy`, `_key`, `_hit`, the checksum unit's leaves
+  `_csum_sent`, `_csum_meta` and `_csum_slice`, `lgs_deparse_build` and
+  `_ipsum` have not been laid out on the current RTL. See the
   implementation manual, Layout.
 - The two-core time of `.ci/run` on the current tree is not measured. A run
   restricted to six cores beside synthesis took 6,164 s, and a two-core run
@@ -223,8 +224,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   the context windows) is not registered. The architecture registers every
   leaf boundary and the layout's port delays assume it, so this path is held
   to what the input and output delays leave of the period.
-- Eight leaves are above the 40,000 cells of a layout leaf, the largest
-  `lgs_parse_hit` at 101,715 cells and `lgs_parse_csum` at 94,579. See the implementation manual,
+- Seven leaves are above the 40,000 cells of a layout leaf, the largest
+  `lgs_parse_hit` at 101,715 cells and `lgs_parse_key` at 56,537. See the implementation manual,
   Synthesis (Size).
 - The port delays of a leaf are taken from the clock pin of the first
   non-macro flop of the leaf, so a clock skew inside the leaf (about 80 to
