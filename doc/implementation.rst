@@ -871,13 +871,14 @@ changed by the latest work ``lgs_parse_dispatch``, ``_step``, ``_region``,
 re-run under the current constraint, ``lgs_parse_fetch`` among them. Their
 worst hold path is an output, at +0.0 to +13.0 ps (``lgs_parse_fetch`` at +0.0
 ps, met with no margin). Every netlist but that of ``lgs_parse_reorder_slice``
-passed the reset check. ``lgs_port_in`` was killed for memory on the earlier
-RTL and stopped before routing on the current one to leave memory to a CI run,
-``lgs_parse_policy`` and ``lgs_deparse_build`` were stopped for memory or at
-the end of a working session, ``lgs_parse_place`` was stopped for memory, and
-``lgs_parse_window`` (18,438 port bits, about 1,020 um of perimeter with pins
-on M4 to M7, so it needs a cut into slices) and ``lgs_action_copy`` were not
-started.
+passed the reset check, which then had no rule for data that a sibling's valid
+qualifies (see Gate-level checks). ``lgs_port_in`` was killed for memory on the
+earlier RTL and stopped before routing on the current one to leave memory to a
+CI run, ``lgs_parse_policy`` and ``lgs_deparse_build`` were stopped for memory
+or at the end of a working session, ``lgs_parse_place`` was stopped for
+memory, and ``lgs_parse_window`` (18,438 port bits, about 1,020 um of
+perimeter with pins on M4 to M7, so it needs a cut into slices) and
+``lgs_action_copy`` were not started.
 
 Every other row ran with the earlier output minimum of 0 ps, so its hold at
 the outputs is not checked against the current constraint. Of the leaves
@@ -1126,7 +1127,8 @@ times count from there, as does the stage output slice's.
      - +13.0
      - 0
      - 3,913 of 3,913
-     - met, 619 s and 4.51 GB; the reset check fails (see Gate-level checks)
+     - met, 619 s and 4.51 GB; the reset check failed before its rule for a
+       sibling's valid (see Gate-level checks)
    * - ``lgs_stage_out_slice``
      - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
      - 7,335
@@ -1687,15 +1689,15 @@ Control outputs must be known from the first cycle after reset. Every other
 output bit whose fan-in, traced back through flops, holds only flops with
 reset, inputs and constants must be known after a flush. The check takes, per
 leaf, the data outputs that a valid qualifies, each with the valid, the parent
-outputs that carry it and a reason (``QUALIFIED`` and ``STORAGE`` in
-``dv/gl/reset_check.py``). Every row is checked against the RTL, so a stale row
-fails. A valid of the leaf itself is checked as a control output and its data
-while it is high. A leaf left with no checked output fails, because its check
-could not fail, and so do a netlist port that the header and its declarations
-disagree on, a cell connection the parser does not read and a net without a
-driver.
+outputs that carry it and a reason (``QUALIFIED``, ``STORAGE`` and ``ENCLOSED``
+in ``dv/gl/reset_check.py``). Every row is checked against the RTL, so a stale
+row fails. A valid of the leaf itself is checked as a control output and its
+data while it is high. A leaf left with no checked output fails, because its
+check could not fail, and so do a netlist port that the header and its
+declarations disagree on, a cell connection the parser does not read and a net
+without a driver.
 
-Data qualified by a valid of the parent is checked in one of two ways.
+Data qualified by a valid outside the leaf is checked in one of three ways.
 
 - For ``data_o`` of ``lgs_deparse_beat`` the parent's RTL (``lgs_deparse_lane``)
   is elaborated twice by Yosys, once with the leaf as a black box that takes
@@ -1709,12 +1711,32 @@ Data qualified by a valid of the parent is checked in one of two ways.
   states in every cycle after reset, a data bit may be unknown only while the
   RTL's has never been known, and every data bit must be seen at both values,
   so every word must be written.
+- ``rdata_o`` of ``lgs_parse_reorder_slice`` is qualified by ``out_valid_o``
+  of ``lgs_parse_order``, a sibling, so the check runs ``lgs_parse``, the
+  smallest unit that holds both (``ENCLOSED``). Its RTL is elaborated twice
+  with the order leaf and the four reorder stores, once with the slice as a
+  black box that takes the netlist (120 instances) and once whole, and the
+  other children are replaced in both by testbench models. The engine models
+  offer frames of random results, each after a random delay of up to 15
+  cycles, so that the stores are written out of order, and a port takes a new
+  frame only while fewer than 64 of its frames are unreleased. While
+  ``out_valid`` is high, the read data of the store that ``out_port`` selects
+  must be known and equal the RTL's, and each of its bits must be seen at both
+  values, except the top bit of the result kind, which no frame that the store
+  accepts sets. A second run of 100 cycles with the netlist's data driven
+  unknown must reach every bit of that read data. The row also fails if the
+  unit gains a child that is neither kept nor modelled.
 
-In both ways the stimulus first runs on the RTL in Verilator with its
+In all three ways the stimulus first runs on the RTL in Verilator with its
 assertions, and a stimulus that breaks one fails the check. Each rule failed
 on copies of netlists with a data flop's input tied to x, with the inputs of
 two data flops swapped and with a write enable inverted, and on a copy of the
-lane's RTL without the reset of its valid.
+lane's RTL without the reset of its valid. The rule for the reorder slice
+failed on copies of its synthesized netlist with one RAM read bit or one RAM
+write data bit tied to x, with two write data bits swapped and with an address
+bit of one macro tied low. Its row failed as stale when it named a port, a net
+or a set of models that the RTL does not have, and engine models that offered
+a result kind the store does not accept broke the store's assertion.
 
 The check passed on the netlists laid out on the current RTL on this machine,
 each storage leaf with no sample differing from its RTL in 1,100 cycles:
@@ -1744,14 +1766,18 @@ each storage leaf with no sample differing from its RTL in 1,100 cycles:
    * - ``lgs_stage_out_slice``
      - 896 bits
 
-It fails on ``lgs_parse_reorder_slice``, whose only output is the read data of
-its RAM macros (1,085 unknown samples). That data is qualified by
-``out_valid_o`` of ``lgs_parse_order``, a sibling leaf, and no row form names a
-valid outside the parent. On the synthesized netlist of ``lgs_deparse_beat``
-(20e3bc9), 85 entries went in over 1,100 cycles, ``tx_tvalid_o`` was high in
-1,074 of them, and all 256 bits of ``data_o`` reached ``tx_tdata_o`` with no
-unknown or differing sample. The laid-out netlist of that leaf was not kept,
-so the check has not run on it.
+On the synthesized netlist of ``lgs_deparse_beat`` (20e3bc9), 85 entries went
+in over 1,100 cycles, ``tx_tvalid_o`` was high in 1,074 of them, and all 256
+bits of ``data_o`` reached ``tx_tdata_o`` with no unknown or differing sample.
+The laid-out netlist of that leaf was not kept, so the check has not run on it.
+
+On the synthesized netlist of ``lgs_parse_reorder_slice`` (8a04a37, 2,937
+cells), ``out_valid`` was high in 803 of 1,100 cycles with no unknown sample
+and none differing from the RTL. The netlist's data driven unknown reached all
+3,795 bits of the read data within 100 cycles, and 3,794 of them were seen at
+both values. The check took 490 s with a peak of 2.8 GB. The laid-out
+netlist of 3071de8 was not kept, so the check has not run on a layout of the
+slice with this rule.
 
 The check also passed on the laid-out netlists of ``lgs_ctrl_host``,
 ``lgs_deparse_emit``, ``lgs_ctrl_engine``, ``lgs_parse_order``,

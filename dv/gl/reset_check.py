@@ -69,8 +69,26 @@ STORAGE = {
          "the stage sends the phv in slot_o, whose kind from a reset flop marks an empty slot"),
     ],
 }
+
+# Data outputs without reset that a valid of a sibling qualifies, by leaf: (output, unit,
+# valid, select, carried, reason). The unit is the smallest RTL unit that holds the leaf and
+# the sibling. Valid and select are instance.port of the sibling, and carried is a net of the
+# unit, an array indexed by select whose entry is the qualified data. The unit's RTL runs with
+# the netlist in place of the leaf beside the unit's RTL alone, its other children replaced by
+# the models of UNIT_MODELS, and while the valid is high the selected entry must be known,
+# equal the RTL's and reach every bit from the leaf, and every bit of it must be seen at both
+# values but for the bits that the models hold with a reason.
+ENCLOSED = {
+    "lgs_parse_reorder_slice": [
+        ("rdata_o", "lgs_parse", "u_order.out_valid_o", "u_order.out_port_o", "store_rdata",
+         "the arbiter and the checksum unit take the store read data of out_port while "
+         "out_valid, which the order leaf raises from a reset flop in the cycle after its "
+         "release read"),
+    ],
+}
 RESET_CYCLES = 8
 FLUSH_CYCLES = 16
+BLIND_CYCLES = 100
 LIBRARIES = ["AO_RVT_SS_nldm_211120.lib.gz", "INVBUF_RVT_SS_nldm_220122.lib.gz",
              "OA_RVT_SS_nldm_211120.lib.gz", "SEQ_RVT_SS_nldm_220123.lib",
              "SIMPLE_RVT_SS_nldm_211120.lib.gz"]
@@ -500,15 +518,17 @@ def parent_sources(parent):
     return min(lists, key=len)
 
 
-def elaborate_parent(parent, leaf, work, reference=False):
+def elaborate_parent(parent, leaf, work, reference=False, blackboxes=()):
     """The parent's RTL as Verilog that Icarus reads, with the RAM wrappers on the platform
     macros, as the flow builds them. The leaf is a black box, or with reference its RTL is
-    flattened in and the module is renamed <parent>__reference."""
+    flattened in and the module is renamed <parent>__reference. The modules of blackboxes stay
+    black boxes in both, and their ports are written to <name>_boxes.v."""
     # Initial values are dropped, as the flow drops them, so that all state starts unknown.
     name = "reference" if reference else "parent"
     params = " ".join(f"-G {key}={value}" for key, value in sim.config_params(parent).items())
     sources = " ".join(str(path) for path in parent_sources(parent))
-    blackbox = "" if reference else f"--blackboxed-module {leaf} "
+    boxes = list(blackboxes) if reference else [leaf, *blackboxes]
+    blackbox = "".join(f"--blackboxed-module {box} " for box in boxes)
     script = [
         f"read_verilog -lib {MACROS}",
         f"read_slang -D SYNTHESIS -D LGS_MACROS --compat=vcs --ignore-assertions --top {parent} "
@@ -520,6 +540,8 @@ def elaborate_parent(parent, leaf, work, reference=False):
         "opt_clean",
         f"write_verilog -noattr {work / f'{name}.v'}",
     ]
+    if blackboxes:
+        script.append(f"write_verilog -noattr -blackboxes {work / f'{name}_boxes.v'}")
     (work / f"{name}.ys").write_text("\n".join(script) + "\n")
     run = subprocess.run(["yosys", "-q", "-l", str(work / f"{name}.log"), "-s",
                           str(work / f"{name}.ys")], capture_output=True, text=True)
@@ -865,13 +887,13 @@ def parent_testbench(parent, ports, rows, cycles, stimulus, reference=True):
     return "\n".join(lines) + "\n"
 
 
-def stimulus_legal(parent, bench, work):
+def stimulus_legal(parent, bench, work, sources=None):
     """The testbench on the parent's RTL in Verilator with its assertions, so that a stimulus
     the parent does not allow fails the check instead of passing or failing the netlist."""
     legal = work / "legal"
     legal.mkdir(exist_ok=True)
     (legal / "tb.sv").write_text(re.sub(r"^`timescale.*$", "", bench, count=1, flags=re.M))
-    sources = [str(path) for path in parent_sources(parent)]
+    sources = [str(path) for path in (sources or parent_sources(parent))]
     build = subprocess.run(["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                             "-Wno-lint", "-Wno-style", f"-I{RTL / 'include'}", "--top-module",
                             "tb", "--Mdir", str(legal / "obj_dir"), "-j", "2", *sources,
@@ -1251,6 +1273,430 @@ def storage_check(module, netlist, ports, rows, cycles):
     return passed, text
 
 
+def module_sources():
+    """The RTL file of every module."""
+    found = {}
+    for path in sorted(RTL.rglob("*.sv")):
+        for name in re.findall(r"^module\s+(\w+)", path.read_text(), re.M):
+            found[name] = path
+    return found
+
+
+def rtl_text(path):
+    return re.sub(r"//[^\n]*", "", path.read_text())
+
+
+def instances_of(text, known):
+    """(module, instance, connections) of every instance in a module's text whose module is
+    one of known."""
+    names = "|".join(sorted(known, key=len, reverse=True))
+    pattern = rf"^\s*({names})\b\s*(?:#\s*\([^;]*?\))?\s*(\w+)\s*\((.*?)\);"
+    return re.findall(pattern, text, re.M | re.S)
+
+
+def holds(module, leaf, sources, depth=0):
+    if module == leaf:
+        return True
+    if module not in sources or depth > 8:
+        return False
+    return any(holds(child, leaf, sources, depth + 1)
+               for child, _, _ in instances_of(rtl_text(sources[module]), sources))
+
+
+def enclosed_rows(module, ports):
+    """Rows of ENCLOSED for the module, after checking them against the RTL: the sibling's
+    valid and select must be outputs that drive a net of the unit, the carried net must be
+    declared and driven by the child that holds the leaf, and the unit's other children must be
+    exactly those that UNIT_MODELS models. Raises ValueError on a stale row."""
+    outputs = {name for direction, name, _ in ports if direction == "output"}
+    sources = module_sources()
+    rows = []
+    for data, unit, valid, select, carried, reason in ENCLOSED.get(module, []):
+        if data not in outputs:
+            raise ValueError(f"qualified output {data} is not an output of the netlist")
+        if unit not in sources:
+            raise ValueError(f"no RTL of {unit}, the unit named for {data}")
+        if unit not in UNIT_MODELS:
+            raise ValueError(f"no models of the other children of {unit}")
+        text = rtl_text(sources[unit])
+        children = instances_of(text, sources)
+        nets, kept = {}, set()
+        for role, path in (("valid", valid), ("select", select)):
+            instance, _, port = path.partition(".")
+            found = [(kind, body) for kind, name, body in children if name == instance]
+            if len(found) != 1:
+                raise ValueError(f"{unit} has no instance {instance}")
+            kind, body = found[0]
+            header = re.search(rf"^module\s+{kind}\b.*?^\);", rtl_text(sources[kind]),
+                               re.M | re.S)
+            if not header or not re.search(rf"^\s*output\b[^;]*?\b{port}\s*,?\s*$",
+                                           header.group(0), re.M):
+                raise ValueError(f"{kind} has no output {port}")
+            connection = re.search(rf"\.{port}\s*\(\s*(\w+)\s*\)", body)
+            if not connection:
+                raise ValueError(f"{port} of {instance} drives no net of {unit}")
+            nets[role] = connection.group(1)
+            kept.add(kind)
+        if not re.search(rf"^[^;()]*\b{carried}\s*;", text, re.M):
+            raise ValueError(f"{unit} declares no net {carried}")
+        holders = [(kind, body) for kind, _, body in children if holds(kind, module, sources)]
+        if not holders:
+            raise ValueError(f"{unit} holds no instance of {module}")
+        if not any(re.search(rf"\.\w+\s*\(\s*{carried}\b", body) for _, body in holders):
+            raise ValueError(f"no child of {unit} that holds {module} drives {carried}")
+        kept |= {kind for kind, _ in holders}
+        modelled = set(UNIT_MODELS[unit][0])
+        others = {kind for kind, _, _ in children} - kept
+        if others != modelled:
+            raise ValueError(f"the models of {unit} differ from its other children in "
+                             f"{', '.join(sorted(others ^ modelled))}")
+        rows.append({"data": data, "unit": unit, "label": valid, "valid": nets["valid"],
+                     "select": nets["select"], "carried": carried, "reason": reason,
+                     "modelled": sorted(modelled)})
+    return rows
+
+
+def parse_models(unit, ports, work):
+    """Engines that take frames of random results and offer them to the reorder stores, each
+    after a random delay of up to 15 cycles, so that the stores are written out of order. A
+    port takes a new frame only while fewer than the store depth of its frames are unreleased,
+    as dispatch allows. An engine drops its offer once it sees it taken and holds the result
+    through the write that follows. The other children drive zeros."""
+    sources = parent_sources(unit)
+    offer, offer_width, constants = package_layout(
+        sources, "lgs_parse_offer_t", ["valid", "port", "seq"],
+        ["NumEngines", "NumPorts", "ReorderDepth", "SlotPkt", "SlotDrop", "SlotPunt"], work)
+    result, result_width, _ = package_layout(sources, "lgs_parse_result_t", ["kind"], [], work)
+    engines, count, depth = (constants[name] for name in ("NumEngines", "NumPorts",
+                                                          "ReorderDepth"))
+    kinds = [constants[name] for name in ("SlotPkt", "SlotDrop", "SlotPunt")]
+    taken = re.search(r"\.taken_i\s*\(\s*(\w+)", rtl_text(module_sources()[unit]))
+    if not taken:
+        raise ValueError(f"{unit} connects no taken_i of its engines")
+    valid_bit, (port_low, port_size), (seq_low, seq_size) = (
+        offer["valid"][0], offer["port"], offer["seq"])
+    kind_low, kind_size = result["kind"]
+
+    # kind bits that every result the stores accept holds at one value
+    held = {}
+    for bit in range(kind_size):
+        values = {(kind >> bit) & 1 for kind in kinds}
+        if len(values) == 1:
+            held[kind_low + bit] = (f"kind[{bit}] is {values.pop()} in every frame the store "
+                                    f"accepts, by WriteFrame_A")
+
+    slot = f"engine*{offer_width}"
+    lines = [
+        f"  reg [{engines * offer_width - 1}:0] offers = 0;",
+        f"  reg [{engines * result_width - 1}:0] results = 0;",
+        f"  reg [{result_width - 1}:0] result;",
+        f"  wire [{engines - 1}:0] engine_taken = dut.{taken.group(1)};",
+        f"  integer issued [0:{count - 1}];",
+        f"  integer released [0:{count - 1}];",
+        f"  integer delay [0:{engines - 1}];",
+        f"  reg [{engines - 1}:0] claimed = 0;",
+        "  integer engine;",
+        "  integer port;",
+        "  initial begin",
+        f"    for (port = 0; port < {count}; port = port + 1) begin",
+        "      issued[port] = 0;",
+        "      released[port] = 0;",
+        "    end",
+        "  end",
+        "  task drive;",
+        "    begin",
+        *random_inputs(ports),
+        "      if (probe_valid === 1'b1) released[probe_select] = released[probe_select] + 1;",
+        f"      for (engine = 0; engine < {engines}; engine = engine + 1) begin",
+        f"        if (offers[{slot} + {valid_bit}]) begin",
+        "          if (engine_taken[engine] === 1'b1) begin",
+        f"            offers[{slot} + {valid_bit}] = 1'b0;",
+        "            claimed[engine] = 1'b0;",
+        "          end",
+        "        end else if (claimed[engine]) begin",
+        "          if (delay[engine] == 0) begin",
+        f"            offers[{slot} + {valid_bit}] = 1'b1;",
+        f"            for (index = 0; index < {result_width}; index = index + 1)",
+        "              result[index] = $random(seed);",
+        "            case ({$random(seed)} % 3)",
+        *[f"              {index}: result[{kind_low}+:{kind_size}] = {kind};"
+          for index, kind in enumerate(kinds)],
+        "            endcase",
+        f"            results[engine*{result_width}+:{result_width}] = result;",
+        "          end else begin",
+        "            delay[engine] = delay[engine] - 1;",
+        "          end",
+        "        end else begin",
+        f"          port = {{$random(seed)}} % {count};",
+        f"          if (issued[port] - released[port] < {depth}) begin",
+        "            claimed[engine] = 1'b1;",
+        "            delay[engine] = {$random(seed)} % 16;",
+        f"            offers[{slot} + {port_low}+:{port_size}] = port;",
+        f"            offers[{slot} + {seq_low}+:{seq_size}] = issued[port];",
+        "            issued[port] = issued[port] + 1;",
+        "          end",
+        "        end",
+        "      end",
+        "    end",
+        "  endtask",
+    ]
+    models = {"lgs_parse_engine": {
+        "offer_o": f"tb.offers[engine_i*{offer_width} +: {offer_width}]",
+        "result_o": f"tb.results[engine_i*{result_width} +: {result_width}]",
+    }}
+    return models, lines, held
+
+
+# Children of a unit of ENCLOSED that the check replaces by testbench models, and the function
+# that gives their outputs, the stimulus (a task drive, as for the parents) and the bits of the
+# carried entry that the models hold at one value, with the reason.
+UNIT_MODELS = {
+    "lgs_parse": (("lgs_parse_engine", "lgs_parse_tcam", "lgs_parse_dispatch", "lgs_parse_fetch",
+                   "lgs_parse_arbiter", "lgs_parse_csum"), parse_models),
+}
+
+
+def model_stubs(boxes, elaborated, modelled, models):
+    """Verilog of each modelled child from its black box, with every parameter that an instance
+    sets and every output driven by the model's expression or zero."""
+    text, parent = boxes.read_text(), elaborated.read_text()
+    lines = []
+    for module in modelled:
+        found = re.search(rf"^module\s+{module}\s*\((.*?)\);(.*?)^endmodule", text, re.M | re.S)
+        if not found:
+            raise ValueError(f"no black box of {module}")
+        header, body = found.groups()
+        params = set()
+        for block in re.findall(rf"^\s*{module}\s*#\s*\((.*?)\)\s*(?:\\\S+|\w+)\s*\(", parent,
+                                re.M | re.S):
+            params.update(re.findall(r"\.(\w+)\s*\(", block))
+        lines.append(f"module {module} ({' '.join(header.split())});")
+        lines += [f"  parameter {name} = 0;" for name in sorted(params)]
+        outputs = []
+        for direction, width, name in re.findall(r"^\s*(input|output)\s*(\[\d+:\d+\])?\s*(\w+);",
+                                                 body, re.M):
+            lines.append(f"  {direction} {width} {name};".replace("  ;", ";"))
+            if direction == "output":
+                outputs.append(name)
+        drives = models.get(module, {})
+        if set(drives) - set(outputs):
+            strays = sorted(set(drives) - set(outputs))
+            raise ValueError(f"{module} has no output {', '.join(strays)}")
+        lines += [f"  assign {name} = {drives.get(name, '0')};" for name in outputs]
+        lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def unit_testbench(unit, ports, row, widths, cycles, stimulus, reference=True):
+    """Inputs are unknown while reset is asserted and set by the unit's stimulus after it. The
+    valid must be known from the first cycle of reset, and while it is high the select and the
+    entry of the carried net that it names are sampled bit by bit. With reference, the unit's
+    RTL runs beside it, and the valid and, while it is high, the select and the entry must
+    equal the RTL's."""
+    valid, select, carried = row["valid"], row["select"], row["carried"]
+    select_width, carried_width = widths[select], widths[carried]
+    entry = carried_width >> select_width
+    lines = ["`timescale 1ns/1ps", "module tb;", "  reg clk_i = 1'b0;", "  reg rst_ni = 1'b0;"]
+    for direction, name, width in ports:
+        if name in ("clk_i", "rst_ni"):
+            continue
+        lines.append(f"  {'reg' if direction == 'input' else 'wire'} [{width - 1}:0] {name};")
+        if reference and direction == "output":
+            lines.append(f"  wire [{width - 1}:0] reference_{name};")
+    connections = ",\n".join(f"      .{name}({name})" for _, name, _ in ports)
+    lines.append(f"  {unit} dut (\n{connections}\n  );")
+    sides = [("dut", "")]
+    if reference:
+        connections = ",\n".join(
+            f"      .{name}({'reference_' if direction == 'output' else ''}{name})"
+            for direction, name, _ in ports)
+        lines.append(f"  {unit}__reference reference (\n{connections}\n  );")
+        sides.append(("reference", "reference_"))
+    for side, prefix in sides:
+        lines += [
+            f"  wire {prefix}probe_valid = {side}.{valid};",
+            f"  wire [{select_width - 1}:0] {prefix}probe_select = {side}.{select};",
+            f"  wire [{carried_width - 1}:0] {prefix}probe_carried = {side}.{carried};",
+            f"  wire [{entry - 1}:0] {prefix}probe_entry = "
+            f"{prefix}probe_carried[{prefix}probe_select*{entry} +: {entry}];",
+        ]
+    lines += [f"  integer high_{valid} = 0;",
+              *[f"  reg [{entry - 1}:0] {kind}_{carried} = 0;"
+                for kind in ("seen", "ones", "zeros")],
+              "  integer cycle;", "  integer index;", "  integer seed = 1;",
+              "  integer fails = 0;", "  integer differ = 0;", "  reg unknown;",
+              "  integer wrong;", f"  integer last = {cycles};",
+              "  always #0.5 clk_i = ~clk_i;"]
+    lines += stimulus
+
+    def compare(name, label, indent):
+        if not reference:
+            return []
+        pad = " " * indent
+        return [
+            f"{pad}if ({name} !== reference_{name}) begin",
+            f'{pad}  if (differ < 20) $display("differ %s in cycle %0d: %h against %h", '
+            f'"{label}", cycle, {name}, reference_{name});',
+            f"{pad}  differ = differ + 1;",
+            f"{pad}end",
+        ]
+
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in ("clk_i", "rst_ni")]
+    lines.append("  initial begin")
+    lines.append('    if ($value$plusargs("last=%d", last)) $display("last cycle %0d", last);')
+    lines += [f"    {name} = {width}'bx;" for name, width in inputs]
+    lines += [
+        f"    for (cycle = {1 - RESET_CYCLES}; cycle <= last; cycle = cycle + 1) begin",
+        "      @(negedge clk_i);",
+        "      if (probe_valid === 1'bx) begin",
+        f'        if (fails < 20) $display("unknown %s in cycle %0d", "{valid}", cycle);',
+        "        fails = fails + 1;",
+        "      end",
+        *compare("probe_valid", valid, 6),
+        "      if (cycle >= 1 && probe_valid === 1'b1) begin",
+        f"        high_{valid} = high_{valid} + 1;",
+        "        unknown = ^probe_select === 1'bx;",
+        f"        for (index = 0; index < {entry}; index = index + 1) begin",
+        f"          if (probe_entry[index] === 1'b1) ones_{carried}[index] = 1'b1;",
+        f"          else if (probe_entry[index] === 1'b0) zeros_{carried}[index] = 1'b1;",
+        "          else begin",
+        f"            seen_{carried}[index] = 1'b1;",
+        "            unknown = 1'b1;",
+        "          end",
+        "        end",
+        "        if (unknown) begin",
+        f'          if (fails < 20) $display("unknown %s while %s in cycle %0d", "{carried}", '
+        f'"{valid}", cycle);',
+        "          fails = fails + 1;",
+        "        end",
+        *compare("probe_select", select, 8),
+    ]
+    if reference:
+        lines += [
+            "        if (probe_entry !== reference_probe_entry) begin",
+            f"          for (index = {entry - 1}; index >= 0; index = index - 1)",
+            "            if (probe_entry[index] !== reference_probe_entry[index]) wrong = index;",
+            f'          if (differ < 20) $display("differ %s in cycle %0d from bit %0d", '
+            f'"{carried}", cycle, wrong);',
+            "          differ = differ + 1;",
+            "        end",
+        ]
+    lines += [
+        "      end",
+        "      if (cycle == 0) rst_ni = 1'b1;",
+        "      if (cycle >= 0) drive;",
+        "    end",
+        f'    $display("high {valid} %0d", high_{valid});',
+        f'    $display("seen {carried} %b", seen_{carried});',
+        f'    $display("toggled {carried} %b", ones_{carried} & zeros_{carried});',
+        '    $display("checked 2 outputs, %0d unknown samples, %0d differing samples", fails, '
+        "differ);",
+        "    $finish;",
+        "  end",
+        "endmodule",
+    ]
+    return "\n".join(lines) + "\n"
+
+
+def enclosed_check(module, netlist, ports, row, cycles):
+    """The unit's RTL around the netlist, beside the unit's RTL alone, with the same models in
+    place of its other children. The row is checked only if its valid was high, the leaf's
+    data, driven unknown in a second run, reached every bit of the selected entry while it was
+    high, and every bit of the entry but those the models hold was seen at both values."""
+    unit, data, modelled = row["unit"], row["data"], row["modelled"]
+    valid, select, carried = row["valid"], row["select"], row["carried"]
+    work = BUILD / module / unit
+    work.mkdir(parents=True, exist_ok=True)
+    try:
+        unit_netlist, instances = elaborate_parent(unit, module, work, blackboxes=modelled)
+        unit_module, unit_ports = read_ports(unit_netlist)
+        reference, _ = elaborate_parent(unit, module, work, reference=True,
+                                        blackboxes=modelled)
+        _, reference_ports = read_ports(reference)
+    except ValueError as error:
+        return False, f"unit not elaborated: {error}"
+    if unit_module != unit or reference_ports != unit_ports:
+        return False, f"the elaborated {unit} and its reference differ in name or ports"
+    widths = {}
+    for net in (valid, select, carried):
+        found = [re.search(rf"^\s*wire\s*(?:\[(\d+):(\d+)\])?\s*{net}\s*;", path.read_text(),
+                           re.M) for path in (unit_netlist, reference)]
+        if not all(found) or found[0].groups() != found[1].groups():
+            return False, f"{net} is not one net of both elaborations of {unit}"
+        msb, lsb = found[0].groups()
+        widths[net] = abs(int(msb) - int(lsb)) + 1 if msb else 1
+    if widths[valid] != 1 or widths[carried] % (1 << widths[select]):
+        return False, (f"{carried} of {widths[carried]} bits is no array indexed by {select} "
+                       f"of {widths[select]} bits, or {valid} is not one bit")
+    entry = widths[carried] >> widths[select]
+    (work / f"{module}.v").write_text(leaf_shell(module, ports, [data]))
+    (work / f"{module}__netlist.v").write_text(
+        re.sub(rf"^(\s*module\s+)\\?{module}\b", rf"\g<1>{module}__netlist",
+               netlist.read_text(), count=1, flags=re.M))
+    try:
+        models, stimulus, held = UNIT_MODELS[unit][1](unit, unit_ports, work)
+        (work / "models.v").write_text(model_stubs(work / "parent_boxes.v", unit_netlist,
+                                                   modelled, models))
+    except ValueError as error:
+        return False, f"models of {unit}: {error}"
+    legal_sources = [path for path in parent_sources(unit) if path.stem not in modelled]
+    try:
+        stimulus_legal(unit, unit_testbench(unit, unit_ports, row, widths, cycles, stimulus,
+                                            reference=False), work,
+                       legal_sources + [work / "models.v"])
+    except ValueError as error:
+        return False, f"stimulus of {unit}: {error}"
+    (work / "tb.v").write_text(unit_testbench(unit, unit_ports, row, widths, cycles, stimulus))
+    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
+                   str(unit_netlist), str(reference), str(work / "models.v"),
+                   str(work / f"{module}.v"), str(work / f"{module}__netlist.v"), str(MACROS),
+                   *map(str, cell_models())]
+    built = subprocess.run(compile_cmd, capture_output=True, text=True)
+    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
+    if built.returncode != 0:
+        return False, "compile failed: " + " | ".join(errors[:5])
+    widths_differ = [line for line in errors if re.search(r"expects \d+ bit", line)]
+    if widths_differ:
+        return False, "ports differ in width: " + widths_differ[0]
+    # The run with the data unknown only shows which bits it reaches, which the first
+    # releases already do, so it stops early to save the netlist simulation.
+    try:
+        high, seen, _, samples, differ, first = parent_run(work, [], instances)
+        _, blind_seen, _, _, _, _ = parent_run(
+            work, [f"+blind_{data}", f"+last={BLIND_CYCLES}"], instances)
+    except ValueError as error:
+        return False, str(error)
+    toggled = re.search(rf"^toggled {carried} ([01]+)$", (work / "run.log").read_text(), re.M)
+    both = {entry - 1 - index for index, bit in enumerate(toggled.group(1)) if bit == "1"}
+    missing = set(range(entry)) - both - set(held)
+    text = (f"in {unit} (netlist in {instances} instances, {', '.join(modelled)} modelled): "
+            f"{samples} unknown samples and {differ} samples differing from the RTL in {cycles} "
+            f"cycles; {row['label']} high in {high[valid]} cycles")
+    passed = samples == 0 and differ == 0
+    if high[valid] == 0:
+        text += f", so {data} was not checked"
+        passed = False
+    elif blind_seen[carried] < entry:
+        text += (f", and {data} driven unknown reached {blind_seen[carried]} of the {entry} bits "
+                 f"of the {carried} entry while it was high, so part of the entry was not "
+                 f"checked")
+        passed = False
+    else:
+        text += (f", {data} driven unknown in the first {BLIND_CYCLES} cycles reached all "
+                 f"{entry} bits of the {carried} entry while it was high, {seen[carried]} of "
+                 f"them seen unknown, and {len(both)} seen at both values")
+        if held:
+            text += f" ({'; '.join(held[bit] for bit in sorted(held))})"
+        if missing:
+            text += (f", but {len(missing)} other bits were not, first bit {min(missing)}, so a "
+                     f"stuck bit of {data} could pass")
+            passed = False
+    if first:
+        text += "; first: " + ", ".join(first[:3])
+    return passed, text
+
+
 def leaf_check(module, netlist, ports, checked, cycles):
     """Unknown samples of the leaf's own testbench, and the first of them."""
     work = BUILD / module
@@ -1291,14 +1737,22 @@ def check(netlist, library, cycles):
         storage = qualified_outputs(module, ports, STORAGE)
     except ValueError as error:
         return module, False, f"stale row of STORAGE: {error}"
+    try:
+        enclosed = enclosed_rows(module, ports)
+    except ValueError as error:
+        return module, False, f"stale row of ENCLOSED: {error}"
     parents = sorted({parent for _, _, parent, _, _ in qualified if parent})
-    twice = {row[0] for row in qualified} & {row[0] for row in storage}
+    names = [row[0] for row in qualified + storage] + [row["data"] for row in enclosed]
+    twice = {name for name in names if names.count(name) > 1}
     if twice:
-        return module, False, f"{', '.join(sorted(twice))} in both QUALIFIED and STORAGE"
+        return module, False, f"{', '.join(sorted(twice))} in more than one table"
+    parent_rows = list(qualified)
     qualified += storage
+    qualified += [(row["data"], row["label"], row["unit"], (row["carried"],), row["reason"])
+                  for row in enclosed]
     control, defined, gated, flushed, left, parent_bits = checks(ports, unreset, qualified)
     checked = control + defined + gated + flushed
-    if not checked and not parents and not storage:
+    if not checked and not parents and not storage and not enclosed:
         return module, False, (f"no output checked, {left} output bits hold unreset state or "
                                f"RAM data and no valid of the leaf qualifies them")
     passed, parts, unknown = True, [], []
@@ -1326,13 +1780,17 @@ def check(netlist, library, cycles):
     if unknown:
         parts[-1] += "; first: " + ", ".join(unknown[:3])
     for parent in parents:
-        rows = [row for row in qualified if row[2] == parent and row not in storage]
+        rows = [row for row in parent_rows if row[2] == parent]
         parent_passed, text = parent_check(module, netlist, ports, rows, cycles)
         passed = passed and parent_passed
         parts.append(text)
     if storage:
         storage_passed, text = storage_check(module, netlist, ports, storage, cycles)
         passed = passed and storage_passed
+        parts.append(text)
+    for row in enclosed:
+        enclosed_passed, text = enclosed_check(module, netlist, ports, row, cycles)
+        passed = passed and enclosed_passed
         parts.append(text)
     return module, passed, "; ".join(parts)
 

@@ -208,11 +208,11 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   positive). The reset release is timed inside every unit run, and not from
   the stage flops of `lgs_top` to the units. See the implementation manual,
   Revisions and Reset tree and its timing.
-- The gate-level reset check fails on `lgs_parse_reorder_slice`, whose RAM
-  read data is qualified by a sibling leaf's valid, and has not run on a
-  laid-out netlist of `lgs_deparse_beat`. The top-level gate-level check took
-  seven of the ten netlists laid out on this RTL and ran out of memory with
-  all ten. See the implementation manual, Gate-level checks.
+- The gate-level reset check has run on the synthesized netlists of
+  `lgs_parse_reorder_slice` and `lgs_deparse_beat` but on no laid-out netlist
+  of either. The top-level gate-level check took seven of the ten netlists
+  laid out on this RTL and ran out of memory with all ten. See the
+  implementation manual, Gate-level checks.
 - The own logic of the parents (`lgs_action` alone 162,338 cells) is in no
   leaf of `make pnr`, so the layouts do not yet cover the whole block. See the
   implementation manual, Synthesis (Size).
@@ -300,8 +300,9 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   frames to update the state of their flow, and only dropped and punted
   frames to leave it unchanged.
 - The gate-level reset check does not check output bits fed by unreset state
-  or RAM data, except the storage leaves' outputs and the beat leaf's data,
-  which are compared with the RTL, and Icarus runs it without delays.
+  or RAM data, except the storage leaves' outputs and the data of the beat
+  leaf and the reorder slice, which are compared with the RTL, and Icarus runs
+  it without delays.
 - At twelve stages the EOP-to-first-beat latency is 239 to 242 cycles. The
   200-cycle limit is required of the eight-stage default build only.
 - The stage takes 16 cycles instead of the 14 of the architecture's budget,
