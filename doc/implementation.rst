@@ -1775,9 +1775,9 @@ On the synthesized netlist of ``lgs_parse_reorder_slice`` (8a04a37, 2,937
 cells), ``out_valid`` was high in 803 of 1,100 cycles with no unknown sample
 and none differing from the RTL. The netlist's data driven unknown reached all
 3,795 bits of the read data within 100 cycles, and 3,794 of them were seen at
-both values. The check took 490 s with a peak of 2.8 GB. The laid-out
-netlist of 3071de8 was not kept, so the check has not run on a layout of the
-slice with this rule.
+both values. The check took 474 s with a peak of 2.8 GB. It passed with the
+same figures on the netlist laid out from that RTL on this machine (2,749
+cells), in 501 s, and failed on a copy of it with one RAM read bit tied to x.
 
 The check also passed on the laid-out netlists of ``lgs_ctrl_host``,
 ``lgs_deparse_emit``, ``lgs_ctrl_engine``, ``lgs_parse_order``,

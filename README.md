@@ -208,10 +208,9 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   positive). The reset release is timed inside every unit run, and not from
   the stage flops of `lgs_top` to the units. See the implementation manual,
   Revisions and Reset tree and its timing.
-- The gate-level reset check has run on the synthesized netlists of
-  `lgs_parse_reorder_slice` and `lgs_deparse_beat` but on no laid-out netlist
-  of either. The top-level gate-level check took seven of the ten netlists
-  laid out on this RTL and ran out of memory with all ten. See the
+- The gate-level reset check has not run on a laid-out netlist of
+  `lgs_deparse_beat`. The top-level gate-level check took seven of the ten
+  netlists laid out on this RTL and ran out of memory with all ten. See the
   implementation manual, Gate-level checks.
 - The own logic of the parents (`lgs_action` alone 162,338 cells) is in no
   leaf of `make pnr`, so the layouts do not yet cover the whole block. See the
