@@ -741,20 +741,19 @@ leaves are cut only at the three registers of the step, as the architecture
 requires, and the counter and meter is laid out at full size because its sizes
 are fixed.
 
-The parser's checksum unit ``lgs_parse_csum`` was one leaf of 94,579 cells with
-its two regions, 74,117 of them its own, most of them the copy of the
-deparser's header id banks and the per-byte select of the sent bytes. It is
-now cut into leaves beside the two regions, with the same behaviour at its
-ports. Each of four ``lgs_parse_csum_sent`` leaves holds the header id copy (a
-shadow and two banks) of 64 image bytes and registers the sent bytes among
-them (13,079 cells, 464 pins). ``lgs_parse_csum_meta`` holds the slot's
-metadata and parse error event for the two cycles of the region sums and
-registers the region requests (1,623 cells, 958 pins). Each of seven
-``lgs_parse_csum_slice`` leaves holds 512 bits of the PHV for the same two
-cycles (2,561 cells, 1,026 pins). The unit totals 92,330 cells, two of them its
-own (the tie cells of the slice numbers). The sent-byte register is reset,
-unlike the one it replaces, so that the only output of its leaf is known after
-reset, as the reset check requires. The regions ignore it while idle.
+The parser's checksum unit ``lgs_parse_csum`` is cut into leaves beside its
+two regions, because the copy of the deparser's header id banks and the
+per-byte select of the sent bytes alone take about 74,000 cells. Each of four
+``lgs_parse_csum_sent`` leaves holds the header id copy (a shadow and two
+banks) of 64 image bytes and registers the sent bytes among them (13,079
+cells, 464 pins). ``lgs_parse_csum_meta`` holds the slot's metadata and parse
+error event for the two cycles of the region sums and registers the region
+requests (1,623 cells, 958 pins). Each of seven ``lgs_parse_csum_slice``
+leaves holds 512 bits of the PHV for the same two cycles (2,561 cells, 1,026
+pins). The unit totals 92,330 cells, two of them its own (the tie cells of the
+slice numbers). The sent-byte register is reset, so that the only output of
+its leaf is known after reset as the reset check requires, and the regions
+ignore it while idle.
 
 The second bank of the parse configuration, which lets a commit run without
 pausing admission (design review DR17 and DR22), costs cells and pins. Each of
