@@ -66,9 +66,15 @@ elab:
 	  $(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "$$(sed "s/@PARAMS@/$$(for p in $$b; do printf -- '-G%s ' $$p; done)/; s|@FILES@|$(TOP_FILES)|" syn/elab.ys)"; \
 	done
 
+# the proofs need none of the mutant runs and go beside them, so that they do
+# not hold the end of the target on one core
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
-	$(PYTHON) dv/mutants/prove.py
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/mutants/prove.py >$(BUILD)/proofs.log 2>&1 & proofs=$$!; \
+	$(PYTHON) dv/mutants/run_mutants.py; runs=$$?; \
+	wait $$proofs; proved=$$?; \
+	cat $(BUILD)/proofs.log; \
+	[ $$runs -eq 0 ] && [ $$proved -eq 0 ]
 
 formal:
 	$(PYTHON) dv/formal/run.py

@@ -34,8 +34,13 @@ SIM_ARGS = [
 
 # The settle and constructor code (the Slow files) runs once at start-up and is
 # left unoptimized, as Verilator's own makefile does; in a top-level build it is
-# nearly half of the C++.
-MAKE_VARS = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+# nearly half of the C++. GCC spends about half of its -O1 time on the alias
+# queries of value numbering and dead store elimination over the very long
+# functions of the model, so both are capped; the parser build then compiled in
+# 29% less processor time and simulated no slower.
+MAKE_VARS = ["OPT_FAST=-O1 --param=dse-max-alias-queries-per-store=16 "
+             "--param=sccvn-max-alias-queries-per-access=100",
+             "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 
 def cache_vars():
