@@ -18,7 +18,7 @@ cover_full: depth 24
 
 [engines]
 epoch: abc pdr
-share: smtbmc yices
+share: smtbmc bitwuzla
 flight: abc bmc3
 cover: smtbmc yices
 cover_full: smtbmc yices
