@@ -2066,82 +2066,102 @@ compares the counts exactly.
 CI run time
 ~~~~~~~~~~~
 
-On a clean clone of 2e4d14e, restricted to six cores with ``CI_JOBS=5`` while
-synthesis used the other two and the machine's memory was shared with it,
-``.ci/run`` passed all seven targets in 6,164 s with a peak of 11,436 MB
-(``test-top`` 1,685 s, ``test-units`` 3,233 s, ``mutants`` 3,264 s, ``lint``
-1,743 s, ``elab`` 2,281 s, ``formal`` 1,157 s, ``coverage`` 6 s, wall times,
-side by side) and 16,778 s of processor time. Its ``lint``, ``elab`` and
-``formal`` targets, whose work changed little, took 1.5 to 1.7 times the
-processor time of the earlier eight-core run below, so the sharing inflates
-the figures. A two-core run of the same tree restricted to two cores beside
-synthesis and layout passed ``test-top`` (3,011 s), ``lint`` (3,129 s) and
-``elab`` (3,201 s) and was stopped after 98 minutes at the end of the working
-session, still in ``test-units`` and ``formal``, so the two-core time of the
-current tree is not measured and may exceed 90 minutes.
-
-
-On two cores ``.ci/run`` passed all seven targets on a clean clone of 0d7feec
-in 4,698 s with a peak of 9,484 MB, run with ``CI_JOBS=2`` and restricted to
-two of the machine's eight cores while layouts and synthesis used the other
-six (``test-units`` 4,239 s, ``test-top`` 1,790 s, ``mutants`` 1,621 s,
-``lint`` 1,956 s, ``elab`` 1,921 s, ``formal`` 1,121 s, ``coverage`` 3 s, wall
-times, side by side). The commits after 0d7feec change documents and the
-synthesis and layout set-up only.
-
-``.ci/run`` was last measured on eight cores with an empty HOME, on a clean
-clone of 745009d, whose tree differs from a8b4f54 in the README and in the
-miter of the waived mutant M26. That miter still compared a lane register that
-the RTL no longer has, and so failed to elaborate. With 22 GB available the
-run chose 5 jobs. Its totals are in the README, Measured results (the peak
-resident memory there is summed over its processes), and each target took
-the times below.
+``.ci/run`` starts its targets side by side, so on two cores its wall time is
+bounded below by half of the processor time of all its targets, and it
+exceeds that bound by whatever runs on one core at the end. The table gives
+each target run alone on a clean clone, restricted to two cores of the
+eight-core machine with the job counts that ``.ci/run`` picks on two cores
+(``JOBS=2`` and ``LGS_BUILD_JOBS=2`` for the tests, ``LINT_JOBS=1``,
+``LGS_FORMAL_JOBS=1``, and ``LGS_MUTANT_JOBS=2`` with ``LGS_BUILD_JOBS=1`` for
+the mutants), on 8a04a37 and on 79020da. ``make mutants`` of 79020da ran on
+466f20a, which differs from it only in the formal admission script and in
+documents. The two cores were shared with synthesis and layout runs whose
+threads were not pinned, under a load of 14 to 20 on the eight cores, so the
+wall times follow that load and the processor times rise with it. The
+``parse_order`` proof at depth 64, which did not change, took 220 s of
+processor time in the first series and 167 s in the second. Every target
+that ran passed on both revisions.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 15 20 45
+   :widths: 16 14 14 14 14 28
 
    * - Target
-     - Wall (s)
-     - Processor (s)
-     - Result
+     - 8a04a37 wall (s)
+     - 8a04a37 processor (s)
+     - 79020da wall (s)
+     - 79020da processor (s)
+     - Result on 79020da
    * - ``test-top``
-     - 1,095
-     - 2,729
-     - passed, 58 items
+     - 2,182
+     - 2,857
+     - 1,588
+     - 2,683
+     - passed, 62 items (build 906 s of processor time against 1,062 s)
    * - ``test-units``
-     - 1,530
-     - 2,398
-     - passed, 124 items
-   * - ``mutants``
-     - 1,297
-     - 2,145
-     - failed, 30 drawn rows and 10 regression rows as required, then the M26
-       miter failed
-   * - ``formal``
-     - 662
-     - 1,315
-     - passed, 40 proofs
-   * - ``lint``
-     - 214
-     - 228
-     - passed
-   * - ``elab``
-     - 1,146
-     - 280
-     - passed
+     - 1,479
+     - 2,463
+     - 1,098
+     - 1,857
+     - passed, 126 items
    * - ``coverage``
+     - 4
      - 3
+     - 3
+     - 3
+     - passed, lines 1,393 of 1,410, branches 1,766 of 1,774, 88 of 88 cover
+       points, the same as on 8a04a37
+   * - ``lint``
+     - 224
+     - 223
      -
-     - passed (figures in the README, Measured results)
+     -
+     - not run again (no source that it reads changed)
+   * - ``formal``
+     - 1,499
+     - 1,467
+     - 1,072
+     - 1,079
+     - passed, 40 proofs
+   * - ``mutants``
+     - 1,596
+     - 2,196
+     - 1,334
+     - 1,761
+     - passed, 30 drawn rows and 14 regression rows as required, three proofs
+       passed
+   * - ``elab``
+     -
+     -
+     -
+     -
+     - not run (its Yosys process takes about 6 GB), 280 s of processor time
+       on eight cores at 745009d
 
-``make mutants`` alone then passed on a clean clone of c9ddff0, whose tree
-differs from a8b4f54 in the README only, in 1,085 s on eight cores (30 drawn
-rows and 10 regression rows as required, the three proofs passed). The model
-has changed since (3071de8), and neither run was repeated on it. The run was
-not repeated on two cores. The last two-core measurement, on c5d330e, passed in
-3,998 s (67 minutes) with 7,150 s of processor time. The 745009d run takes
-9,097 s, which at the same efficiency comes to about 85 minutes on two cores.
+Summed without ``elab``, the targets took 9,209 s of processor time on 8a04a37
+and 7,606 s on 79020da (``lint`` counted with its 8a04a37 time). With the
+280 s of ``elab`` added, half of the 79020da sum is about 3,940 s (66
+minutes), the least that a two-core run of these targets can take at this
+load. The whole of ``.ci/run`` has not been run on two cores at 79020da.
+
+The cuts between the two revisions are these.
+
+- The five drawn rows of the parser that named the whole parser folder as
+  their test (M09, M41, M42, M43 and M45) run the cases ``test_graphs`` and
+  ``test_lookahead_at_limit`` of the parser testbench, which kill M09, M41
+  and M43 (``test_graphs``) and M42 (``test_lookahead_at_limit``), as before.
+  M45 survives as before and is proved equivalent. The unselected run of the
+  folder had taken 365 s of processor time besides the parser build, the run
+  of M45 340 s and that of M42 136 s, and the unselected run of the two cases
+  took 11 s, M45 17 s and M42 17 s.
+- ``prove.py`` runs beside ``run_mutants.py`` within ``make mutants``, so that
+  the proofs do not end the target on one core.
+- The ``share`` task of the admission proof uses ``smtbmc bitwuzla`` instead
+  of ``smtbmc yices``, 18 s of processor time against 250 s for the same
+  k-induction of depth 4. ``yices`` and ``boolector`` were both slower than
+  ``bitwuzla`` on the ``result`` task of ``parse_finish`` and on the depth-64
+  task of ``parse_order`` (no result after 5 minutes).
+- The simulator builds cap GCC's alias queries (Simulation and build time).
 
 Simulation and build time
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2174,6 +2194,17 @@ because its private build made 165 MB of C++ against 55 MB. The CI
 top-level tests all run on one two-stage build. The one-stage latency, the
 range ends at the small and the large sizes and the exact-table stash drain
 at a full table are in ``make targets``.
+
+The fast C++ of every build is compiled at ``-O1`` with two limits of GCC
+lowered (``dse-max-alias-queries-per-store=16`` and
+``sccvn-max-alias-queries-per-access=100``), because GCC spent about half of
+its ``-O1`` time walking aliases in the long evaluation functions of the
+coverage builds. On the same generated sources, the model of the parser's
+coverage build then compiled in 378 s of processor time against 574 s, and the
+small stage build without coverage in 146 s against 140 s. In the two series
+of measurements above, the top-level build took 906 s against 1,062 s, the
+parser's coverage build 376 s against 642 s and the run of its main testbench
+302 s against 372 s, and the coverage figures stayed the same.
 
 ``make mutants`` builds each unit testbench once for all of its rows. Every
 row's line is rewritten in one copy of the RTL so that the old or the new text

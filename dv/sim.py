@@ -36,8 +36,8 @@ SIM_ARGS = [
 # left unoptimized, as Verilator's own makefile does; in a top-level build it is
 # nearly half of the C++. GCC spends about half of its -O1 time on the alias
 # queries of value numbering and dead store elimination over the very long
-# functions of the model, so both are capped; the parser build then compiled in
-# 29% less processor time and simulated no slower.
+# functions of the model, so both are capped. The parser's coverage build then
+# compiled in a third less processor time and simulated no slower.
 MAKE_VARS = ["OPT_FAST=-O1 --param=dse-max-alias-queries-per-store=16 "
              "--param=sccvn-max-alias-queries-per-access=100",
              "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]

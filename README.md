@@ -80,7 +80,7 @@ be run one at a time.
 | `make coverage` | merges the coverage data of the last `make test` and checks 90% of lines, 90% of branches and every cover point of the test plan |
 | `make elab` | Yosys `read_slang` on the smallest build, failing on latches, loops, undriven and multiply driven nets |
 | `make formal` | the SymbiYosys proofs of `dv/formal` (ECC event counts, FIFO order, arbiter wait bound, one response per command, SECDED, stateful forwarding, parser output order, the parser's finish register and admission rules, the lane credits of the parser's dispatch and of the egress lane, hitless insertion of the exact table), side by side |
-| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug in one combined copy of the RTL, selected at run time by `+lgs_mutant` so that one build of each unit testbench serves all of its rows, and run against its test; then the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
+| `make mutants` | the drawn mutants of the units in `dv/mutants/enabled.txt` and the hand-written regression mutants of `dv/mutants/regressions.tsv`, each a deliberate test bug in one combined copy of the RTL, selected at run time by `+lgs_mutant` so that one build of each unit testbench serves all of its rows, and run against its test; beside the runs, the eqy proofs of the survivors in `dv/mutants/proved.txt` and the miters of the waived ones |
 | `make targets` | the one-, eight- and twelve-stage top-level tests, the small- and large-size range ends, the exact-table stash drain and the target measurements (not part of `.ci/run`) |
 | `make synth` | OpenROAD-flow-scripts synthesis of every distinct unit at full size and its timing before placement (not part of `.ci/run`) |
 | `make pnr` | the stock OpenROAD flow on the leaves of `syn/Makefile`'s `LEAVES`, the layout table and the gate-level checks (not part of `.ci/run`) |
@@ -193,10 +193,12 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   `lgs_parse_store`, `_policy`, `_key`, `_hit`, `_csum`, `lgs_deparse_build`
   and `_ipsum` have not been laid out on the current RTL. See the
   implementation manual, Layout.
-- The two-core time of `.ci/run` on the current tree is not measured. A run
-  restricted to six cores beside synthesis took 6,164 s, and a two-core run
-  beside synthesis and layout was stopped unfinished after 98 minutes, so the
-  90-minute limit may be exceeded (implementation manual, CI run time).
+- The whole of `.ci/run` has not been timed on two cores on the current tree.
+  Its targets, run one at a time on two cores shared with synthesis and
+  layout, took 7,606 s of processor time on 79020da without `make elab`
+  (9,209 s on 8a04a37). With `make elab`, half of that is about 66 minutes,
+  the least a two-core run can take at that load, against the 90-minute limit
+  (implementation manual, CI run time).
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
   had one attempt, `lgs_parse_place` was stopped for memory, and
