@@ -2132,85 +2132,56 @@ compares the counts exactly.
 CI run time
 ~~~~~~~~~~~
 
-``.ci/run`` starts its targets side by side, so on two cores its wall time is
-bounded below by half of the processor time of all its targets, and it
-exceeds that bound by whatever runs on one core at the end. The table gives
-each target run alone on a clean clone, restricted to two cores of the
-eight-core machine with the job counts that ``.ci/run`` picks on two cores
-(``JOBS=2`` and ``LGS_BUILD_JOBS=2`` for the tests, ``LINT_JOBS=1``,
-``LGS_FORMAL_JOBS=1``, and ``LGS_MUTANT_JOBS=2`` with ``LGS_BUILD_JOBS=1`` for
-the mutants), on 8a04a37 and on 79020da. ``make mutants`` of 79020da ran on
-466f20a, which differs from it only in the formal admission script and in
-documents. The two cores were shared with synthesis and layout runs whose
-threads were not pinned, under a load of 14 to 20 on the eight cores, so the
-wall times follow that load and the processor times rise with it. The
-``parse_order`` proof at depth 64, which did not change, took 220 s of
-processor time in the first series and 167 s in the second. Every target
-that ran passed on both revisions.
+On a clean clone of 679d007, ``.ci/run`` passed all seven targets on two cores
+in 3,371 s (56 minutes), with a peak of 8,898 MB of resident memory summed
+over its processes and 6,618 s of processor time. It ran with an empty HOME
+and ``CI_JOBS=2``, restricted to two of the machine's eight cores, while
+synthesis and layout runs were held to the other six. The targets run side by
+side, so their wall times overlap.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 14 14 14 28
+   :widths: 16 12 14 58
 
    * - Target
-     - 8a04a37 wall (s)
-     - 8a04a37 processor (s)
-     - 79020da wall (s)
-     - 79020da processor (s)
-     - Result on 79020da
+     - Wall (s)
+     - Processor (s)
+     - Result
    * - ``test-top``
-     - 2,182
-     - 2,857
-     - 1,588
-     - 2,683
-     - passed, 62 items (build 906 s of processor time against 1,062 s)
+     - 1,397
+     - 2,016
+     - passed, 63 items
    * - ``test-units``
-     - 1,479
-     - 2,463
-     - 1,098
-     - 1,857
+     - 2,655
+     - 1,794
      - passed, 126 items
-   * - ``coverage``
-     - 4
-     - 3
-     - 3
-     - 3
-     - passed, lines 1,393 of 1,410, branches 1,766 of 1,774, 88 of 88 cover
-       points, the same as on 8a04a37
    * - ``lint``
-     - 224
-     - 223
-     -
-     -
-     - not run again (no source that it reads changed)
-   * - ``formal``
-     - 1,499
-     - 1,467
-     - 1,072
-     - 1,079
-     - passed, 40 proofs
-   * - ``mutants``
-     - 1,596
-     - 2,196
-     - 1,334
-     - 1,761
-     - passed, 30 drawn rows and 14 regression rows as required, three proofs
-       passed
+     - 1,559
+     - 213
+     - passed
    * - ``elab``
-     -
-     -
-     -
-     -
-     - not run (its Yosys process takes about 6 GB), 280 s of processor time
-       on eight cores at 745009d
+     - 1,564
+     - 247
+     - passed
+   * - ``formal``
+     - 1,116
+     - 1,001
+     - passed, 43 of 43 proofs
+   * - ``mutants``
+     - 696
+     - 1,328
+     - passed, 30 drawn rows and 16 regression rows as required, three
+       proofs passed
+   * - ``coverage``
+     - 3
+     - 2
+     - passed, lines 1,418 of 1,435, branches 1,788 of 1,796, 88 of 88 cover
+       points
 
-Summed without ``elab``, the targets took 9,209 s of processor time on 8a04a37
-and 7,606 s on 79020da (``lint`` counted with its 8a04a37 time). With the
-280 s of ``elab`` added, half of the 79020da sum is about 3,940 s (66
-minutes), the least that a two-core run of these targets can take at this
-load. The whole of ``.ci/run`` has not been run on two cores at 79020da.
-
-The cuts between the two revisions are these.
+Each target run alone on two cores of the loaded machine took 9,209 s of
+processor time in all on 8a04a37 (without ``elab``) and 7,606 s on 79020da,
+whose CI set-up is the current one. The following keep the two-core time
+down.
 
 - The five drawn rows of the parser that named the whole parser folder as
   their test (M09, M41, M42, M43 and M45) run the cases ``test_graphs`` and

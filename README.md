@@ -178,9 +178,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 | 1,000 exact inserts under line-rate traffic at depth 1,024, to 90% load | each within 64 cycles | every insert within 50 cycles (mean 17.4, at most 6 moves, 0 FULL) from 65.6% to 90.0% load | `make targets` (`cuckoo_inserts`), ebee0fc |
 | Clock, `lgs_top` at eight stages, before placement | 1,667 ps (600 MHz) | +335.5 ps WC setup, +33.1 ps BC hold | `make synth`, 2e85880 |
 | Area, `lgs_top` at eight stages | | 14,851,333 cells, 5,792 macros | `make synth`, 2e85880 |
-| Coverage | 90% of lines and branches, every cover point | lines 98.8% (1,370 of 1,387 points), branches 99.4% (1,728 of 1,738), 88 of 88 cover points | `make coverage`, 745009d |
-| CI time, six cores beside synthesis | | 6,164 s, 11,436 MB peak, seven of seven targets passed; the two-core time of this tree is not measured (a two-core run beside synthesis and layout was stopped unfinished after 98 minutes) | `.ci/run` (`CI_JOBS=5`, restricted to six cores), 2e4d14e |
-| CI time, two cores | at most 90 minutes | 4,698 s (78 minutes), 9,484 MB peak, seven of seven targets passed; test-units 4,239 s, test-top 1,790 s, mutants 1,621 s | `.ci/run` (`CI_JOBS=2`, restricted to two cores beside other runs), 0d7feec |
+| Coverage | 90% of lines and branches, every cover point | lines 98.8% (1,418 of 1,435 points), branches 99.6% (1,788 of 1,796), 88 of 88 cover points | `make coverage`, 679d007 |
+| CI time, two cores | at most 90 minutes | 3,371 s (56 minutes), 6,618 s of processor time, 8,898 MB peak, seven of seven targets passed; test-units 2,655 s, elab 1,564 s, lint 1,559 s, test-top 1,397 s, formal 1,116 s, mutants 696 s, side by side | `.ci/run` (`CI_JOBS=2`, restricted to two cores, synthesis and layout on the other six), 679d007 |
 | CI time, eight cores | half an hour | 2,173 s (36 minutes), 9,097 s of processor time, 13.8 GB peak, six of seven targets passed (the M26 miter of `make mutants` failed, and `make mutants` alone passed after its fix) | `.ci/run`, 745009d |
 
 ## Known issues
@@ -194,12 +193,6 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   `_csum_sent`, `_csum_meta` and `_csum_slice`, `lgs_deparse_build` and
   `_ipsum` have not been laid out on the current RTL. See the
   implementation manual, Layout.
-- The whole of `.ci/run` has not been timed on two cores on the current tree.
-  Its targets, run one at a time on two cores shared with synthesis and
-  layout, took 7,606 s of processor time on 79020da without `make elab`
-  (9,209 s on 8a04a37). With `make elab`, half of that is about 66 minutes,
-  the least a two-core run can take at that load, against the 90-minute limit
-  (implementation manual, CI run time).
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
   had one attempt, `lgs_parse_place` was stopped for memory, and
