@@ -963,6 +963,76 @@ times count from there, as does the stage output slice's.
      - DRC
      - Routed
      - Reached
+   * - ``lgs_port_in``
+     - full size, 60% utilization, 8a04a37, minimum delays +50 / -50 ps
+     - 24,976
+     - 14,882
+     - 0.64
+     - +211.8 / 0
+     - +19.0
+     - 0
+     - 24,725 of 24,725
+     - met, 8,603 s and 9.89 GB; reset check passed
+   * - ``lgs_parse_policy``
+     - full size, 8a04a37, minimum delays +50 / -50 ps
+     - 22,195
+     - 2,530
+     - 0.41
+     - +381.0 / 0
+     - +4.9
+     - 0
+     - 21,248 of 21,248
+     - met, 7,686 s and 6.90 GB; reset check passed
+   * - ``lgs_parse_reorder_slice``
+     - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 3,135
+     - 978
+     - 0.45
+     - +620.0 / 0
+     - +13.0
+     - 0
+     - 3,913 of 3,913
+     - met, 901 s and 4.51 GB; reset check passed (``rdata_o`` run in ``lgs_parse`` against the RTL)
+   * - ``lgs_parse_csum_sent``
+     - full size, d4038a4, minimum delays +50 / -50 ps
+     - 14,361
+     - 1,735
+     - 0.42
+     - +332.0 / 0
+     - +6.1
+     - 0
+     - 13,978 of 13,978
+     - met, 3,252 s and 4.92 GB; reset check passed
+   * - ``lgs_parse_csum_meta``
+     - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 2,949
+     - 350
+     - 0.52
+     - +740.0 / 0
+     - +3.4
+     - 0
+     - 3,155 of 3,155
+     - met, 785 s and 1.67 GB; reset check passed
+   * - ``lgs_parse_csum_slice``
+     - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 4,571
+     - 588
+     - 0.50
+     - +888.9 / 0
+     - +3.4
+     - 0
+     - 4,731 of 4,731
+     - met, 959 s and 1.93 GB; reset check passed
+   * - ``lgs_ctrl_engine``
+     - full size, fbbdd4e, minimum delays +50 / -50 ps
+     - 31,292
+     - 4,247
+     - 0.42
+     - +442.5 / 0
+     - +1.5
+     - 0
+     - 29,924 of 29,924
+     - met, 4,782 s and 9.59 GB; reset check passed
    * - ``lgs_parse_ctx_phv``
      - full size, pins on M4 to M7, a616420, minimum delays +50 / -50 ps
      - 1,812
@@ -1158,17 +1228,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 26,921 of 26,921
      - met, 8,420 s and 8.73 GB beside other runs; reset check passed
-   * - ``lgs_parse_reorder_slice``
-     - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
-     - 3,135
-     - 978
-     - 0.45
-     - +620.0 / 0
-     - +13.0
-     - 0
-     - 3,913 of 3,913
-     - met, 619 s and 4.51 GB; the reset check failed before its rule for a
-       sibling's valid (see Gate-level checks)
    * - ``lgs_stage_out_slice``
      - full size, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
      - 7,335
@@ -1179,26 +1238,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 7,996 of 7,996
      - met, 1,593 s and 2.85 GB; reset check passed (896 bits against the RTL)
-   * - ``lgs_port_in``
-     - full size, 60% utilization, 3071de8, minimum delays +50 / -50 ps
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - killed by the kernel's out-of-memory killer in the first pass of detailed routing at 8.0 GB after 5,808 s, with three router threads beside two other layouts and the synthesis
-   * - ``lgs_parse_policy``
-     - full size, 3071de8, minimum delays +50 / -50 ps
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped by hand at 60% of the first pass of detailed routing (5.6 GB) to leave memory to the input port's run
    * - ``lgs_deparse_build``
      - full size, 16% utilization, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
      -
@@ -1249,16 +1288,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 13,000 of 13,000
      - met, 2,364 s and 4.9 GB
-   * - ``lgs_port_in``
-     - full size, 60% utilization
-     - 19,403
-     - 14,490
-     - 0.63
-     - +151.0 / 0
-     - +16.7
-     - 0
-     - 19,139 of 19,139
-     - met, 10,011 s and 8.85 GB
    * - ``lgs_deparse_l4``
      - full size
      - 14,271
@@ -1290,16 +1319,6 @@ times count from there, as does the stage output slice's.
      - 9,187 of 9,187
      - met, 921 s and 3.10 GB with two router threads (7,508 cells and +65.2 ps
        on 7650433, before the step-slot rule)
-   * - ``lgs_parse_policy``
-     - full size
-     - 12,733
-     - 1,476
-     - 0.42
-     - +507.3 / 0
-     - +38.4
-     - 0
-     - 12,158 of 12,158
-     - met, 3,400 s and 4.2 GB
    * - ``lgs_parse_run``
      - full size
      - 21,664
@@ -1443,16 +1462,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 41,170 of 41,170
      - met, 6,827 s and 11.7 GB with two router threads
-   * - ``lgs_ctrl_engine``
-     - full size, 04e2331
-     - 31,271
-     - 4,242
-     - 0.42
-     - +521.0 / 0
-     - +35.2
-     - 0
-     - 29,898 of 29,898
-     - met, 3,787 s and 9.63 GB with two router threads
    * - ``lgs_parse_order``
      - full size, 4ab15fe
      - 6,064
@@ -1579,17 +1588,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 1,765 of 1,765
      - met, 274 s and 0.99 GB with one router thread
-   * - ``lgs_parse_reorder_slice``
-     - full size, pins on M4 to M7, 2e85880
-     - 3,135
-     - 978
-     - 0.45
-     - +620.0 / 0
-     - +13.0
-     - 0
-     - 3,913 of 3,913
-     - met, 752 s and 4.34 GB with one router thread; the reset check fails
-       (see below)
    * - ``lgs_parse_arbiter_meta``
      - full size, pins on M4 to M7, 2e85880
      - 2,779
