@@ -72,7 +72,7 @@ model.
      - 1253.0
      - 63.4
      - 0
-     - 7c575e7
+     - d4038a4
    * - ``lgs_ctrl_host``
      - 26,766
      - 0
@@ -81,25 +81,25 @@ model.
      - 1179.2
      - 97.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_ctrl_engine``
-     - 29,247
+     - 29,207
      - 0
-     - 775.2
-     - 17.1
-     - 1179.2
-     - 97.5
+     - 659.5
+     - 17.0
+     - 1214.5
+     - 79.7
      - 0
-     - 2e4d14e
+     - fbbdd4e
    * - ``lgs_ctrl``
-     - 56,013
+     - 55,973
      - 0
      - 667.3
      - 48.4
      - 1152.5
-     - 110.5
+     - 92.7
      - 0
-     - 2e4d14e
+     - fbbdd4e
    * - ``lgs_deparse_cfg``
      - 21,469
      - 0
@@ -108,7 +108,7 @@ model.
      - 1132.7
      - 117.3
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_emit``
      - 38,280
      - 0
@@ -117,7 +117,7 @@ model.
      - unused
      - unused
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_build``
      - 11,986
      - 0
@@ -126,7 +126,7 @@ model.
      - 1215.2
      - 80.1
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_ipv4``
      - 8,433
      - 0
@@ -135,7 +135,7 @@ model.
      - 1255.9
      - 60.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_ipsum``
      - 24,642
      - 0
@@ -144,7 +144,7 @@ model.
      - 1323.6
      - 45.3
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_l4``
      - 12,350
      - 0
@@ -153,7 +153,7 @@ model.
      - 1256.6
      - 60.2
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_region``
      - 10,381
      - 0
@@ -162,7 +162,7 @@ model.
      - 1251.0
      - 62.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_csum``
      - 14,900
      - 0
@@ -171,7 +171,7 @@ model.
      - 1296.9
      - 59.2
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_gap``
      - 17,170
      - 0
@@ -180,7 +180,7 @@ model.
      - 1291.6
      - 61.8
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_pack_low``
      - 45,655
      - 0
@@ -189,7 +189,7 @@ model.
      - 1325.7
      - 44.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_pack_high``
      - 21,852
      - 0
@@ -198,7 +198,7 @@ model.
      - 1325.7
      - 44.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_beat``
      - 19,007
      - 0
@@ -207,7 +207,7 @@ model.
      - unused
      - unused
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_deparse_lane`` (38,050 of its own)
      - 57,057
      - 40
@@ -216,7 +216,7 @@ model.
      - 1209.9
      - 80.5
      - 0
-     - cc3017a
+     - d4038a4
    * - ``lgs_deparse``
      - 492,989
      - 160
@@ -225,7 +225,7 @@ model.
      - 1072.0
      - 74.4
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_parse_ctx_ctrl``
      - 1,001
      - 0
@@ -234,7 +234,7 @@ model.
      - 1217.4
      - 78.9
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_ctx_window``
      - 3,447
      - 0
@@ -243,7 +243,7 @@ model.
      - unused
      - unused
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_ctx_phv``
      - 1,149
      - 0
@@ -252,7 +252,7 @@ model.
      - unused
      - unused
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_ctx`` (124 of its own)
      - 24,105
      - 0
@@ -261,7 +261,7 @@ model.
      - 1192.5
      - 91.0
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_key`` (both banks)
      - 56,537
      - 0
@@ -279,7 +279,7 @@ model.
      - 1209.3
      - 80.2
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_step``
      - 6,924
      - 0
@@ -288,7 +288,7 @@ model.
      - 1180.0
      - 97.2
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_window``
      - 33,455
      - 0
@@ -297,7 +297,7 @@ model.
      - 1179.0
      - 97.5
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_run``
      - 18,410
      - 0
@@ -306,7 +306,7 @@ model.
      - 1177.6
      - 95.8
      - 0
-     - 1bd2c9d
+     - 8a04a37
    * - ``lgs_parse_finish_offer``
      - 315
      - 0
@@ -315,7 +315,7 @@ model.
      - 1242.6
      - 63.5
      - 0
-     - 1bd2c9d
+     - 8a04a37
    * - ``lgs_parse_finish_slice``
      - 632
      - 0
@@ -324,7 +324,7 @@ model.
      - unused
      - unused
      - 0
-     - 1bd2c9d
+     - 8a04a37
    * - ``lgs_parse_reorder_slice``
      - 1,584
      - 2
@@ -333,7 +333,7 @@ model.
      - unused
      - unused
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_arbiter_meta``
      - 1,330
      - 0
@@ -342,7 +342,7 @@ model.
      - 1209.3
      - 80.2
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_parse_arbiter_slice``
      - 882
      - 0
@@ -351,7 +351,7 @@ model.
      - 1217.1
      - 77.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_parse_extract``
      - 35,476
      - 0
@@ -360,7 +360,7 @@ model.
      - 1217.6
      - 78.9
      - 0
-     - 1bd2c9d
+     - 8a04a37
    * - ``lgs_parse_place``
      - 42,995
      - 0
@@ -369,7 +369,7 @@ model.
      - 1176.2
      - 98.4
      - 0
-     - 10e1dfe
+     - 8a04a37
    * - ``lgs_parse_finish`` (0 of its own)
      - 35,075
      - 0
@@ -378,7 +378,7 @@ model.
      - 1217.7
      - 75.6
      - 0
-     - 1bc2d4a
+     - 8a04a37
    * - ``lgs_parse_engine`` (eight contexts)
      - 458,873
      - 0
@@ -396,7 +396,7 @@ model.
      - 1140.9
      - 115.4
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_policy`` (shadow and two banks)
      - 20,822
      - 0
@@ -405,7 +405,7 @@ model.
      - 1177.1
      - 98.3
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_tcam`` (eight stores and the policy)
      - 451,520
      - 0
@@ -414,7 +414,7 @@ model.
      - 1078.6
      - 128.6
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_dispatch``
      - 4,421
      - 0
@@ -423,7 +423,7 @@ model.
      - 1217.6
      - 78.8
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_fetch``
      - 27,892
      - 0
@@ -432,7 +432,7 @@ model.
      - 1216.0
      - 79.8
      - 2,052
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_order``
      - 5,211
      - 0
@@ -441,7 +441,7 @@ model.
      - 1206.4
      - 80.6
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_reorder`` (1 of its own)
      - 47,521
      - 60
@@ -450,7 +450,7 @@ model.
      - unused
      - unused
      - 0
-     - 86d8de9
+     - 8a04a37
    * - ``lgs_parse_arbiter`` (1 of its own)
      - 26,027
      - 0
@@ -459,7 +459,7 @@ model.
      - 1119.1
      - 107.8
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_parse_region``
      - 10,231
      - 0
@@ -468,7 +468,7 @@ model.
      - 1251.0
      - 62.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_parse_csum_sent``
      - 13,079
      - 0
@@ -477,7 +477,7 @@ model.
      - 1177.1
      - 98.5
      - 0
-     - 006cbc4
+     - d4038a4
    * - ``lgs_parse_csum_meta``
      - 1,623
      - 0
@@ -486,7 +486,7 @@ model.
      - 1216.0
      - 79.2
      - 0
-     - d8019b8
+     - d4038a4
    * - ``lgs_parse_csum_slice``
      - 2,561
      - 0
@@ -495,7 +495,7 @@ model.
      - 1177.6
      - 95.8
      - 0
-     - 006cbc4
+     - d4038a4
    * - ``lgs_parse_csum`` (2 of its own)
      - 92,330
      - 0
@@ -504,7 +504,7 @@ model.
      - 1115.3
      - 93.5
      - 0
-     - d8019b8
+     - d4038a4
    * - ``lgs_parse``
      - 4,257,336
      - 240
@@ -522,7 +522,7 @@ model.
      - 1215.9
      - 78.1
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_xbar_crc``
      - 7,171
      - 0
@@ -531,7 +531,7 @@ model.
      - unused
      - unused
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_xbar_hash`` (4,594 of its own)
      - 243,768
      - 0
@@ -540,7 +540,7 @@ model.
      - 1154.9
      - 98.6
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_exact`` (depth 1,024)
      - 135,866
      - 192
@@ -549,7 +549,7 @@ model.
      - 1176.2
      - 98.3
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_tcam`` (128 entries)
      - 96,931
      - 0
@@ -558,7 +558,7 @@ model.
      - 1140.7
      - 115.5
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_action_group`` (four slots)
      - 36,869
      - 0
@@ -567,7 +567,7 @@ model.
      - 1291.6
      - 61.6
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_action_copy``
      - 45,446
      - 76
@@ -576,7 +576,7 @@ model.
      - 1254.3
      - 78.4
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_action_mem`` (36,365 of its own)
      - 172,703
      - 228
@@ -585,7 +585,7 @@ model.
      - 1133.6
      - 116.2
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_action`` (162,338 of its own)
      - 629,993
      - 228
@@ -594,7 +594,7 @@ model.
      - 1074.3
      - 97.2
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_salu`` (depth 4,096)
      - 32,819
      - 64
@@ -603,7 +603,7 @@ model.
      - 1179.0
      - 97.8
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_cntmtr``
      - 41,721
      - 44
@@ -612,7 +612,7 @@ model.
      - 1179.0
      - 97.8
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_stage_out_slice``
      - 5,937
      - 0
@@ -621,7 +621,7 @@ model.
      - unused
      - unused
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_stage_out`` (768 of its own)
      - 24,516
      - 0
@@ -630,7 +630,7 @@ model.
      - 1217.6
      - 78.3
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_stage`` (12,672 of its own)
      - 1,251,105
      - 670
@@ -639,7 +639,7 @@ model.
      - 1043.4
      - 101.1
      - 0
-     - 2e4d14e
+     - d4038a4
    * - ``lgs_top`` (eight stages)
      - 14,851,333
      - 5,792
