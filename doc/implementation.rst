@@ -33,17 +33,17 @@ Revisions
 ~~~~~~~~~
 
 ``make synth`` ran on the current RTL, with the current constraint and the
-reset checks, for every unit except the parse engine, ``lgs_parse`` and
-``lgs_top`` (each row names the revision it ran on, whose RTL of the unit is
-the current one). The input port, the lane and the parser's checksum unit with
-its leaves were run by their designers in a folder of their own and their
-models taken from there. The hit leaf with both banks of the parse
-configuration (52,099 input buffers) took 5 hours 22 minutes, most of it in its
-repair, and the key leaf 6 hours 20 minutes, most of it in its model sessions,
-each beside other units, layouts and CI runs. The parse engine was still in its
-timing session when the working session ended, so ``lgs_parse`` and ``lgs_top``
-could not follow. Their rows are of 2e85880, and the release from the stage
-flops of ``lgs_top`` to the units is not yet timed.
+reset checks, for every unit except the key leaf, the parse engine,
+``lgs_parse`` and ``lgs_top``. Each row names the revision it ran on, whose
+RTL of the unit is the current one. The hit leaf with both banks of the parse
+configuration (55,237 buffers from the repair) took 16,063 s, nearly all of it
+in its repair. The key leaf's repair took about 2 hours 20 minutes and its two
+model sessions had not finished after more than 2 hours 30 minutes, so the
+parse engine, ``lgs_parse`` and ``lgs_top`` could not follow. The key leaf's
+row is of 7671161, whose cells and slacks the repair on the current RTL gave
+again, and the rows of the engine, ``lgs_parse`` and ``lgs_top`` are of
+2e85880. The release from the stage flops
+of ``lgs_top`` to the units is therefore not timed.
 
 Units
 ~~~~~
