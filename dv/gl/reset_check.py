@@ -972,17 +972,10 @@ def parent_check(module, netlist, ports, rows, cycles):
                                                 reference=False), work)
     except ValueError as error:
         return False, f"stimulus of {parent}: {error}"
-    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
-                   str(parent_netlist), str(reference), str(work / f"{module}.v"),
-                   str(work / f"{module}__netlist.v"), str(MACROS), *map(str, cell_models())]
-    built = subprocess.run(compile_cmd, capture_output=True, text=True)
-    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
-    if built.returncode != 0:
-        return False, "compile failed: " + " | ".join(errors[:5])
-    # Icarus pads or cuts a port of the wrong width with a warning only.
-    widths = [line for line in errors if re.search(r"expects \d+ bit", line)]
-    if widths:
-        return False, "ports of the netlist differ in width from the parent's: " + widths[0]
+    failed = icarus_build(work, [parent_netlist, reference, work / f"{module}.v",
+                                 work / f"{module}__netlist.v"], "parent's")
+    if failed:
+        return False, failed
     try:
         high, seen, toggled, samples, differ, first = parent_run(work, [], instances)
     except ValueError as error:
@@ -1238,15 +1231,9 @@ def storage_check(module, netlist, ports, rows, cycles):
     except ValueError as error:
         return False, f"stimulus of {module}: {error}"
     (work / "tb.v").write_text(storage_testbench(module, ports, data, cycles, stimulus))
-    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
-                   str(netlist), str(reference), str(MACROS), *map(str, cell_models())]
-    built = subprocess.run(compile_cmd, capture_output=True, text=True)
-    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
-    if built.returncode != 0:
-        return False, "compile failed: " + " | ".join(errors[:5])
-    widths = [line for line in errors if re.search(r"expects \d+ bit", line)]
-    if widths:
-        return False, "ports of the netlist differ in width from the RTL's: " + widths[0]
+    failed = icarus_build(work, [netlist, reference], "RTL's")
+    if failed:
+        return False, failed
     run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
     (work / "run.log").write_text(run.stdout + run.stderr)
     summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples, (\d+) differing "
@@ -1648,17 +1635,10 @@ def enclosed_check(module, netlist, ports, row, cycles):
     except ValueError as error:
         return False, f"stimulus of {unit}: {error}"
     (work / "tb.v").write_text(unit_testbench(unit, unit_ports, row, widths, cycles, stimulus))
-    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
-                   str(unit_netlist), str(reference), str(work / "models.v"),
-                   str(work / f"{module}.v"), str(work / f"{module}__netlist.v"), str(MACROS),
-                   *map(str, cell_models())]
-    built = subprocess.run(compile_cmd, capture_output=True, text=True)
-    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
-    if built.returncode != 0:
-        return False, "compile failed: " + " | ".join(errors[:5])
-    widths_differ = [line for line in errors if re.search(r"expects \d+ bit", line)]
-    if widths_differ:
-        return False, "ports differ in width: " + widths_differ[0]
+    failed = icarus_build(work, [unit_netlist, reference, work / "models.v", work / f"{module}.v",
+                                 work / f"{module}__netlist.v"], "unit's")
+    if failed:
+        return False, failed
     # The run with the data unknown only shows which bits it reaches, which the first
     # releases already do, so it stops early to save the netlist simulation.
     try:
@@ -1697,17 +1677,29 @@ def enclosed_check(module, netlist, ports, row, cycles):
     return passed, text
 
 
+def icarus_build(work, sources, other):
+    """Compiles tb.v of work with the sources; the reason it failed, or None."""
+    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
+                   *map(str, sources), str(MACROS), *map(str, cell_models())]
+    built = subprocess.run(compile_cmd, capture_output=True, text=True)
+    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
+    if built.returncode != 0:
+        return "compile failed: " + " | ".join(errors[:5])
+    # Icarus pads or cuts a port of the wrong width with a warning only.
+    widths = [line for line in errors if re.search(r"expects \d+ bit", line)]
+    if widths:
+        return f"ports of the netlist differ in width from the {other}: " + widths[0]
+    return None
+
+
 def leaf_check(module, netlist, ports, checked, cycles):
     """Unknown samples of the leaf's own testbench, and the first of them."""
     work = BUILD / module
     work.mkdir(parents=True, exist_ok=True)
     (work / "tb.v").write_text(testbench(module, ports, checked, cycles))
-    compile_cmd = ["iverilog", "-o", str(work / "tb.vvp"), "-s", "tb", str(work / "tb.v"),
-                   str(netlist), str(MACROS), *map(str, cell_models())]
-    built = subprocess.run(compile_cmd, capture_output=True, text=True)
-    errors = [line for line in built.stderr.splitlines() if "sorry: ifnone" not in line]
-    if built.returncode != 0:
-        raise ValueError("compile failed: " + " | ".join(errors[:5]))
+    failed = icarus_build(work, [netlist], "testbench's")
+    if failed:
+        raise ValueError(failed)
     run = subprocess.run(["vvp", "-n", str(work / "tb.vvp")], capture_output=True, text=True)
     (work / "run.log").write_text(run.stdout + run.stderr)
     summary = re.search(r"checked (\d+) outputs, (\d+) unknown samples", run.stdout)
