@@ -900,33 +900,28 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Twenty-five leaves were run with the current minimum delays, the first six rows
-of the table on a616420, the rows of ``lgs_parse_order`` and
-``lgs_parse_fetch`` on 2e4d14e and 7671161 and the other 17 on 3071de8, each of
-whose RTL of the leaf is the current one. The fetch leaf's earlier row, further
-down, is of the earlier constraint. Twenty of them met every target: the leaves
-changed by the latest work ``lgs_parse_dispatch``, ``_step``, ``_region``,
-``_order``, ``lgs_deparse_region``, ``_l4`` and ``_ipv4``, and thirteen leaves
-re-run under the current constraint, ``lgs_parse_fetch`` among them. Their
-worst hold path is an output, at +0.0 to +13.0 ps (``lgs_parse_fetch`` at +0.0
-ps, met with no margin). Every netlist but that of ``lgs_parse_reorder_slice``
-passed the reset check, which then had no rule for data that a sibling's valid
-qualifies (see Gate-level checks). ``lgs_port_in`` was killed for memory on the
-earlier RTL and stopped before routing on the current one to leave memory to a
-CI run, ``lgs_parse_policy`` and ``lgs_deparse_build`` were stopped for memory
-or at the end of a working session, ``lgs_parse_place`` was stopped for
-memory, and ``lgs_parse_window`` (18,438 port bits, about 1,020 um of
-perimeter with pins on M4 to M7, so it needs a cut into slices) and
-``lgs_action_copy`` were not started.
+Twenty-nine leaves were run with the current minimum delays, each on the
+revision named in its row, whose RTL of the leaf is the current one.
+Twenty-eight of them met every target, among them every leaf whose RTL
+changed since its earlier layout, except the key, hit and store leaves, which
+have not been laid out. Their worst hold path is an output, at +0.0 to +19.0
+ps (``lgs_parse_fetch`` at +0.0 ps, met with no margin), and every one of
+their netlists passed the reset check. ``lgs_parse_place`` was stopped at the
+start of detailed routing for memory.
 
-Every other row ran with the earlier output minimum of 0 ps, so its hold at
-the outputs is not checked against the current constraint. Of the leaves
-changed by the latest work, ``lgs_port_in``, ``lgs_ctrl_engine``,
-``lgs_parse_store``, ``_policy``, ``_key``, ``_hit``, the checksum unit's
-leaves ``_csum_sent``, ``_csum_meta`` and ``_csum_slice``,
-``lgs_deparse_build`` and ``_ipsum`` have not been laid out on the current
-RTL. ``make pnr`` has therefore not passed on the
-current RTL, and release 1.0 is not declared.
+Seven leaves met every target only under the earlier output minimum of 0 ps
+(``lgs_ctrl_host``, ``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_gap``,
+``_pack_high`` and ``_beat``), so their hold at the outputs is not checked
+against the current constraint. ``lgs_parse_key`` and ``_hit`` (about 18,000
+to 28,000 port bits each) and ``lgs_parse_window`` (18,438 port bits, about
+1,020 um of perimeter with pins on M4 to M7) are set by their pins and need a
+cut into slices, and ``lgs_parse_store`` (53,837 cells),
+``lgs_deparse_pack_low`` and ``lgs_action_copy`` have not been laid out.
+``lgs_parse_extract`` missed setup in its one attempt, ``lgs_exact`` and
+``lgs_salu`` were killed for memory in theirs, and ``lgs_xbar_slice``,
+``lgs_action_group`` and ``lgs_cntmtr`` missed after two attempts. ``make
+pnr`` has therefore not passed on the current RTL, and release 1.0 is not
+declared.
 
 In those earlier runs ``lgs_xbar_crc``, ``lgs_tcam``, ``lgs_deparse_region`` and
 ``lgs_deparse_ipv4`` were laid out on revision 51674c0, whose RTL of these
@@ -943,11 +938,10 @@ and ``lgs_parse_fetch`` on 20e3bc9, whose fetch leaf is the current one.
 Figures are from ``syn/layout_report.py`` and the reset check from
 ``dv/gl/reset_check.py``. Detailed routing of ``lgs_deparse_l4`` and
 ``lgs_deparse_gap`` converged in five and four passes, from 5,574 and 3,608
-violations after the first, and of ``lgs_port_in`` in five from 4,461. The first
-runs of ``lgs_deparse_cfg`` and ``_build`` were killed by the kernel's
-out-of-memory killer in detailed routing (8.1 and 7.7 GB) while other runs
-shared the machine. Their second runs went on from global routing, so their
-times count from there, as does the stage output slice's.
+violations after the first. The first run of ``lgs_deparse_cfg`` was killed by
+the kernel's out-of-memory killer in detailed routing (8.1 GB) while other
+runs shared the machine. Its second run went on from global routing, so its
+time counts from there, as does the stage output slice's.
 
 .. list-table::
    :header-rows: 1
@@ -963,6 +957,26 @@ times count from there, as does the stage output slice's.
      - DRC
      - Routed
      - Reached
+   * - ``lgs_deparse_ipsum``
+     - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 28,095
+     - 4,915
+     - 0.44
+     - +354.1 / 0
+     - +0.8
+     - 0
+     - 28,581 of 28,581
+     - met, 5,818 s and 10.91 GB; reset check passed
+   * - ``lgs_deparse_build``
+     - full size, 16% utilization, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 19,018
+     - 2,590
+     - 0.20
+     - +23.1 / 0
+     - +5.5
+     - 0
+     - 19,668 of 19,668
+     - met, 2,162 s and 9.39 GB from detailed routing (the run until then, stopped at the start of detailed routing to leave memory to a CI run, took 1,560 s); reset check passed
    * - ``lgs_port_in``
      - full size, 60% utilization, 8a04a37, minimum delays +50 / -50 ps
      - 24,976
@@ -1238,16 +1252,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 7,996 of 7,996
      - met, 1,593 s and 2.85 GB; reset check passed (896 bits against the RTL)
-   * - ``lgs_deparse_build``
-     - full size, 16% utilization, pins on M4 to M7, 3071de8, minimum delays +50 / -50 ps
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - stopped by hand at the start of detailed routing to leave memory to the CI run
    * - ``lgs_xbar_crc``
      - full size
      - 8,193
@@ -1349,26 +1353,6 @@ times count from there, as does the stage output slice's.
      - 0
      - 29,000 of 29,000
      - met, 1,797 s and 8.93 GB from global routing
-   * - ``lgs_deparse_build``
-     - full size, 16% utilization, pins on M4 to M7
-     - 19,245
-     - 2,644
-     - 0.20
-     - +30.6 / 0
-     - +21.7
-     - 0
-     - 19,864 of 19,864
-     - met, 1,472 s and 9.90 GB from global routing
-   * - ``lgs_deparse_ipsum``
-     - full size, pins on M4 to M7
-     - 25,046
-     - 4,220
-     - 0.43
-     - +380.3 / 0
-     - +23.3
-     - 0
-     - 25,652 of 25,652
-     - met, 2,903 s and 11.0 GB
    * - ``lgs_deparse_beat``
      - full size, pins on M4 to M7, 3733b03
      - 22,853
@@ -1803,29 +1787,46 @@ each storage leaf with no sample differing from its RTL in 1,100 cycles:
      - 1 output after a flush
    * - ``lgs_stage_out_slice``
      - 896 bits
+   * - ``lgs_port_in``
+     - 7 control outputs, 1 output set by reset alone
+   * - ``lgs_parse_policy``
+     - 2 outputs set by reset alone, 2 after a flush
+   * - ``lgs_parse_reorder_slice``
+     - 128 bits of ``rdata_o`` run in ``lgs_parse`` against the RTL
+   * - ``lgs_parse_csum_sent``
+     - 1 output set by reset alone, 1 after a flush
+   * - ``lgs_parse_csum_meta``
+     - 1 control output, 3 outputs set by reset alone
+   * - ``lgs_parse_csum_slice``
+     - 1 output set by reset alone, 1 after a flush
+   * - ``lgs_ctrl_engine``
+     - 3 control outputs, 2 outputs set by reset alone
+   * - ``lgs_deparse_ipsum``
+     - 1 control output
+   * - ``lgs_deparse_build``
+     - 4 control outputs, 2 outputs set by reset alone
 
-On the synthesized netlist of ``lgs_deparse_beat`` (20e3bc9), 85 entries went
-in over 1,100 cycles, ``tx_tvalid_o`` was high in 1,074 of them, and all 256
-bits of ``data_o`` reached ``tx_tdata_o`` with no unknown or differing sample.
-The laid-out netlist of that leaf was not kept, so the check has not run on it.
+On the synthesized netlist of ``lgs_deparse_beat`` (d4038a4),
+``tx_tvalid_o`` was high in 1,080 of 1,100 cycles, and all 256 bits of
+``data_o`` reached ``tx_tdata_o`` with no unknown or differing sample. The
+leaf has not been laid out on the current constraint, so the check has not
+run on a laid-out netlist of it.
 
 On the synthesized netlist of ``lgs_parse_reorder_slice`` (8a04a37, 2,937
 cells), ``out_valid`` was high in 803 of 1,100 cycles with no unknown sample
 and none differing from the RTL. The netlist's data driven unknown reached all
 3,795 bits of the read data within 100 cycles, and 3,794 of them were seen at
 both values. The check took 474 s with a peak of 2.8 GB. It passed with the
-same figures on the netlist laid out from that RTL on this machine (2,749
-cells), in 501 s, and failed on a copy of it with one RAM read bit tied to x.
+same figures on the netlist laid out on d4038a4, whose RTL of the slice is the
+same (2,749 cells), in 501 s, and failed on a copy of it with one RAM read bit tied to x.
 
 The check also passed on the laid-out netlists of ``lgs_ctrl_host``,
-``lgs_deparse_emit``, ``lgs_ctrl_engine``, ``lgs_parse_order``,
+``lgs_deparse_emit``, ``lgs_parse_order``,
 ``lgs_deparse_pack_high``, ``lgs_parse_dispatch``, ``lgs_parse_step`` and
 ``lgs_parse_region`` with the rules before the storage and parent runs, which
-do not concern those leaves. An earlier version passed on thirteen other
-leaves, laid out on other machines and not kept (``lgs_deparse_ipsum``,
-``_cfg``, ``_build``, ``_csum``, ``_gap``, ``_l4``, ``_region``, ``_ipv4``,
-``lgs_parse_run``, ``lgs_parse_policy``, ``lgs_tcam``, ``lgs_port_in`` and
-``lgs_xbar_crc``). Two weaknesses of the leaf-alone rules remain. A removed
+do not concern those leaves. An earlier version passed on ten other
+leaves, laid out on other machines and not kept (``lgs_deparse_cfg``, ``_build``, ``_csum``, ``_gap``, ``_l4``, ``_region``, ``_ipv4``,
+``lgs_parse_run``, ``lgs_tcam`` and ``lgs_xbar_crc``). Two weaknesses of the leaf-alone rules remain. A removed
 reset of a pipeline flop that is known again by the first sample passes (the
 valids of ``lgs_parse_order``), and ``fetch_req_o`` of the fetch leaf is not
 taken as a control output by name.
