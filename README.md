@@ -184,15 +184,14 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 
 ## Known issues
 
-- Release 1.0 is not declared, because `make pnr` has not passed. Twenty
-  leaves met every target with the current minimum port delays (+50 ps on
-  inputs, -50 ps on outputs) and 12 more met it only under the earlier output
-  minimum of 0 ps. Of the leaves whose RTL the latest work changed,
-  `lgs_parse_order` met, and `lgs_port_in`, `lgs_ctrl_engine`,
-  `lgs_parse_store`, `_policy`, `_key`, `_hit`, the checksum unit's leaves
-  `_csum_sent`, `_csum_meta` and `_csum_slice`, `lgs_deparse_build` and
-  `_ipsum` have not been laid out on the current RTL. See the
-  implementation manual, Layout.
+- Release 1.0 is not declared, because `make pnr` has not passed.
+  Twenty-eight leaves met every target with the current minimum port delays
+  (+50 ps on inputs, -50 ps on outputs), among them every leaf whose RTL
+  changed since its earlier layout except `lgs_parse_key`, `_hit` and
+  `_store`, which have not been laid out (the key and hit leaves are set by
+  their pins and need a cut into slices). Seven more met only under the
+  earlier output minimum of 0 ps, so their hold at the outputs is unchecked.
+  See the implementation manual, Layout.
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
   after two attempts. `lgs_exact`, `lgs_salu` and `lgs_parse_extract` have
   had one attempt, `lgs_parse_place` was stopped for memory, and
