@@ -1841,7 +1841,15 @@ ports that differ from the RTL's in name or width, on a header parameter it
 does not read and on a second netlist of one leaf, and it lists the netlists
 left out with their reason.
 
-On the current RTL it passed in 615 s with the laid-out netlists of
+On the current RTL it passed in 1,112 s, with a peak of 9.7 GB, with the
+netlists laid out on d4038a4 and 8a04a37 of ``lgs_port_in`` (4 instances),
+``lgs_parse_policy``, ``lgs_parse_reorder_slice`` (120),
+``lgs_parse_csum_sent`` (4), ``_csum_meta``, ``_csum_slice`` (7) and
+``lgs_deparse_ipsum``. It left out ``lgs_ctrl_engine``, laid out at the
+parameters of the eight-stage build. The netlist of ``lgs_deparse_build``
+finished after that run and has not run at the top level.
+
+It also passed in 615 s with the laid-out netlists of
 ``lgs_parse_fetch``, ``lgs_parse_ctx_ctrl`` (64 instances),
 ``lgs_parse_finish_offer`` (8), ``lgs_parse_reorder_slice`` (120),
 ``lgs_parse_arbiter_meta``, ``lgs_parse_arbiter_slice`` (28) and
