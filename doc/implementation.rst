@@ -900,18 +900,18 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Twenty-nine leaves were run with the current minimum delays, each on the
+Thirty leaves were run with the current minimum delays, each on the
 revision named in its row, whose RTL of the leaf is the current one.
-Twenty-eight of them met every target, among them every leaf whose RTL
+Twenty-nine of them met every target, among them every leaf whose RTL
 changed since its earlier layout, except the key, hit and store leaves, which
 have not been laid out. Their worst hold path is an output, at +0.0 to +19.0
 ps (``lgs_parse_fetch`` at +0.0 ps, met with no margin), and every one of
 their netlists passed the reset check. ``lgs_parse_place`` was stopped at the
 start of detailed routing for memory.
 
-Seven leaves met every target only under the earlier output minimum of 0 ps
-(``lgs_ctrl_host``, ``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_gap``,
-``_pack_high`` and ``_beat``), so their hold at the outputs is not checked
+Six leaves met every target only under the earlier output minimum of 0 ps
+(``lgs_ctrl_host``, ``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_pack_high``
+and ``_beat``), so their hold at the outputs is not checked
 against the current constraint. ``lgs_parse_key`` and ``_hit`` (about 18,000
 to 28,000 port bits each) and ``lgs_parse_window`` (18,438 port bits, about
 1,020 um of perimeter with pins on M4 to M7) are set by their pins and need a
@@ -936,9 +936,8 @@ arbiter's metadata and slices, the stage output slice) ran on the current RTL,
 and ``lgs_parse_fetch`` on 20e3bc9, whose fetch leaf is the current one.
 
 Figures are from ``syn/layout_report.py`` and the reset check from
-``dv/gl/reset_check.py``. Detailed routing of ``lgs_deparse_l4`` and
-``lgs_deparse_gap`` converged in five and four passes, from 5,574 and 3,608
-violations after the first. The first run of ``lgs_deparse_cfg`` was killed by
+``dv/gl/reset_check.py``. Detailed routing of ``lgs_deparse_l4`` converged in
+five passes, from 5,574 violations after the first. The first run of ``lgs_deparse_cfg`` was killed by
 the kernel's out-of-memory killer in detailed routing (8.1 GB) while other
 runs shared the machine. Its second run went on from global routing, so its
 time counts from there, as does the stage output slice's.
@@ -957,6 +956,16 @@ time counts from there, as does the stage output slice's.
      - DRC
      - Routed
      - Reached
+   * - ``lgs_deparse_gap``
+     - full size, d4038a4, minimum delays +50 / -50 ps
+     - 20,633
+     - 3,914
+     - 0.44
+     - +630.9 / 0
+     - +3.3
+     - 0
+     - 19,378 of 19,378
+     - met, 2,404 s and 7.74 GB; reset check passed
    * - ``lgs_deparse_ipsum``
      - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
      - 28,095
@@ -1302,16 +1311,6 @@ time counts from there, as does the stage output slice's.
      - 0
      - 15,678 of 15,678
      - met, 6,867 s and 4.7 GB
-   * - ``lgs_deparse_gap``
-     - full size
-     - 20,633
-     - 3,914
-     - 0.44
-     - +630.9 / 0
-     - +18.4
-     - 0
-     - 19,378 of 19,378
-     - met, 4,147 s and 7.8 GB
    * - ``lgs_parse_step``
      - full size, 0262aa9
      - 9,074
@@ -1805,6 +1804,8 @@ each storage leaf with no sample differing from its RTL in 1,100 cycles:
      - 1 control output
    * - ``lgs_deparse_build``
      - 4 control outputs, 2 outputs set by reset alone
+   * - ``lgs_deparse_gap``
+     - 1 control output, 1 output set by reset alone
 
 On the synthesized netlist of ``lgs_deparse_beat`` (d4038a4),
 ``tx_tvalid_o`` was high in 1,080 of 1,100 cycles, and all 256 bits of
