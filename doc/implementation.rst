@@ -900,18 +900,17 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Thirty leaves were run with the current minimum delays, each on the
+Thirty-one leaves were run with the current minimum delays, each on the
 revision named in its row, whose RTL of the leaf is the current one.
-Twenty-nine of them met every target, among them every leaf whose RTL
+Thirty of them met every target, among them every leaf whose RTL
 changed since its earlier layout, except the key, hit and store leaves, which
 have not been laid out. Their worst hold path is an output, at +0.0 to +19.0
 ps (``lgs_parse_fetch`` at +0.0 ps, met with no margin), and every one of
 their netlists passed the reset check. ``lgs_parse_place`` was stopped at the
 start of detailed routing for memory.
 
-Six leaves met every target only under the earlier output minimum of 0 ps
-(``lgs_ctrl_host``, ``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_pack_high``
-and ``_beat``), so their hold at the outputs is not checked
+Five leaves met every target only under the earlier output minimum of 0 ps
+(``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_pack_high`` and ``_beat``), so their hold at the outputs is not checked
 against the current constraint. ``lgs_parse_key`` and ``_hit`` (about 18,000
 to 28,000 port bits each) and ``lgs_parse_window`` (18,438 port bits, about
 1,020 um of perimeter with pins on M4 to M7) are set by their pins and need a
@@ -956,6 +955,16 @@ time counts from there, as does the stage output slice's.
      - DRC
      - Routed
      - Reached
+   * - ``lgs_ctrl_host``
+     - full size, d4038a4, minimum delays +50 / -50 ps
+     - 29,504
+     - 3,878
+     - 0.43
+     - +527.6 / 0
+     - +1.1
+     - 0
+     - 28,571 of 28,571
+     - met, 3,336 s and 8.89 GB; reset check passed
    * - ``lgs_deparse_gap``
      - full size, d4038a4, minimum delays +50 / -50 ps
      - 20,633
@@ -1425,16 +1434,6 @@ time counts from there, as does the stage output slice's.
      - stopped in the second pass of detailed routing at 12.5 GB, with 20,449
        violations after the first, to leave memory to another layout; the
        register has since been cut into four slices
-   * - ``lgs_ctrl_host``
-     - full size, 8d7bd49
-     - 29,504
-     - 3,878
-     - 0.43
-     - +527.6 / 0
-     - +35.0
-     - 0
-     - 28,571 of 28,571
-     - met, 3,204 s and 8.88 GB with two router threads
    * - ``lgs_deparse_emit``
      - full size, 8d7bd49
      - 39,565
@@ -1806,6 +1805,8 @@ each storage leaf with no sample differing from its RTL in 1,100 cycles:
      - 4 control outputs, 2 outputs set by reset alone
    * - ``lgs_deparse_gap``
      - 1 control output, 1 output set by reset alone
+   * - ``lgs_ctrl_host``
+     - 6 control outputs, 8 outputs set by reset alone
 
 On the synthesized netlist of ``lgs_deparse_beat`` (d4038a4),
 ``tx_tvalid_o`` was high in 1,080 of 1,100 cycles, and all 256 bits of
@@ -1821,8 +1822,8 @@ both values. The check took 474 s with a peak of 2.8 GB. It passed with the
 same figures on the netlist laid out on d4038a4, whose RTL of the slice is the
 same (2,749 cells), in 501 s, and failed on a copy of it with one RAM read bit tied to x.
 
-The check also passed on the laid-out netlists of ``lgs_ctrl_host``,
-``lgs_deparse_emit``, ``lgs_parse_order``,
+The check also passed on the laid-out netlists of ``lgs_deparse_emit``,
+``lgs_parse_order``,
 ``lgs_deparse_pack_high``, ``lgs_parse_dispatch``, ``lgs_parse_step`` and
 ``lgs_parse_region`` with the rules before the storage and parent runs, which
 do not concern those leaves. An earlier version passed on ten other
