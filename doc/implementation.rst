@@ -1848,8 +1848,9 @@ netlists laid out on d4038a4 and 8a04a37 of ``lgs_port_in`` (4 instances),
 ``lgs_parse_policy``, ``lgs_parse_reorder_slice`` (120),
 ``lgs_parse_csum_sent`` (4), ``_csum_meta``, ``_csum_slice`` (7) and
 ``lgs_deparse_ipsum``. It left out ``lgs_ctrl_engine``, laid out at the
-parameters of the eight-stage build. The netlist of ``lgs_deparse_build``
-finished after that run and has not run at the top level.
+parameters of the eight-stage build. A second run passed in 462 s, with a
+peak of 2.2 GB, with the netlists of ``lgs_deparse_build`` and
+``lgs_deparse_gap`` laid out on d4038a4.
 
 It also passed in 615 s with the laid-out netlists of
 ``lgs_parse_fetch``, ``lgs_parse_ctx_ctrl`` (64 instances),

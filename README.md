@@ -207,8 +207,8 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   timing.
 - The gate-level reset check has not run on a laid-out netlist of
   `lgs_deparse_beat` under the current constraint. The top-level gate-level
-  check has run with the netlists of 13 leaves laid out on the current RTL in
-  two runs, and ran out of memory with the context window, PHV and finish
+  check has run with the netlists of 15 leaves laid out on the current RTL in
+  three runs, and ran out of memory with the context window, PHV and finish
   slices. See the implementation manual, Gate-level checks.
 - The own logic of the parents (`lgs_action` alone 162,338 cells) is in no
   leaf of `make pnr`, so the layouts do not yet cover the whole block. See the
