@@ -33,17 +33,16 @@ Revisions
 ~~~~~~~~~
 
 ``make synth`` ran on the current RTL, with the current constraint and the
-reset checks, for every unit except the key leaf, the parse engine,
-``lgs_parse`` and ``lgs_top``. Each row names the revision it ran on, whose
-RTL of the unit is the current one. The hit leaf with both banks of the parse
-configuration (55,237 buffers from the repair) took 16,063 s, nearly all of it
-in its repair. The key leaf's repair took about 2 hours 20 minutes and its two
-model sessions had not finished after more than 2 hours 30 minutes, so the
-parse engine, ``lgs_parse`` and ``lgs_top`` could not follow. The key leaf's
-row is of 7671161, whose cells and slacks the repair on the current RTL gave
-again, and the rows of the engine, ``lgs_parse`` and ``lgs_top`` are of
-2e85880. The release from the stage flops
-of ``lgs_top`` to the units is therefore not timed.
+reset checks, for every unit except the parse engine, ``lgs_parse`` and
+``lgs_top``. Each row names the revision it ran on, whose RTL of the unit is
+the current one. The hit leaf with both banks of the parse configuration
+(55,237 buffers from the repair) took 16,063 s, nearly all of it in its
+repair, and the key leaf 18,283 s, about 8,400 s of it in its repair and the
+rest in its two model sessions. The parse engine, which waits for both, was
+still in its repair (74,974 input buffers) after 2 hours 20 minutes, so
+``lgs_parse`` and ``lgs_top`` could not follow. The rows of the engine,
+``lgs_parse`` and ``lgs_top`` are of 2e85880, and the release from the stage
+flops of ``lgs_top`` to the units is therefore not timed.
 
 Units
 ~~~~~
@@ -270,7 +269,7 @@ model.
      - 1209.3
      - 80.8
      - 0
-     - 7671161
+     - 8a04a37
    * - ``lgs_parse_hit``
      - 101,715
      - 0

@@ -197,14 +197,13 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
   had one attempt, `lgs_parse_place` was stopped for memory, and
   `lgs_parse_window`, `lgs_action_copy` and `lgs_deparse_pack_low` have had
   none on this RTL. See the implementation manual, Layout.
-- `make synth` has run every unit on the current RTL except the key leaf's
-  boundary models, the parse engine, `lgs_parse` and `lgs_top`, every slack
-  positive (the key leaf's repair gave +49.7 ps WC setup and +17.1 ps BC hold
-  again). The key leaf's two model sessions had not finished after more than
-  two and a half hours, so the release from the stage flops of `lgs_top` to
-  the units is still not timed. The reset release is timed inside every unit
-  run. See the implementation manual, Revisions and Reset tree and its
-  timing.
+- `make synth` has run every unit on the current RTL except the parse
+  engine, `lgs_parse` and `lgs_top`, every slack positive. The key and hit
+  leaves took about five hours each, and the engine, which waits for both,
+  was still in its repair after two hours, so the release from the stage
+  flops of `lgs_top` to the units is still not timed. The reset release is
+  timed inside every unit run. See the implementation manual, Revisions and
+  Reset tree and its timing.
 - The gate-level reset check has not run on a laid-out netlist of
   `lgs_deparse_beat` under the current constraint. The top-level gate-level
   check has run with the netlists of 15 leaves laid out on the current RTL in
