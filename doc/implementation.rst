@@ -899,17 +899,17 @@ missing report or an unparsed line.
 Results
 ~~~~~~~
 
-Thirty-one leaves were run with the current minimum delays, each on the
+Thirty-two leaves were run with the current minimum delays, each on the
 revision named in its row, whose RTL of the leaf is the current one.
-Thirty of them met every target, among them every leaf whose RTL
+Thirty-one of them met every target, among them every leaf whose RTL
 changed since its earlier layout, except the key, hit and store leaves, which
 have not been laid out. Their worst hold path is an output, at +0.0 to +19.0
 ps (``lgs_parse_fetch`` at +0.0 ps, met with no margin), and every one of
 their netlists passed the reset check. ``lgs_parse_place`` was stopped at the
 start of detailed routing for memory.
 
-Five leaves met every target only under the earlier output minimum of 0 ps
-(``lgs_deparse_cfg``, ``_emit``, ``_csum``, ``_pack_high`` and ``_beat``), so their hold at the outputs is not checked
+Four leaves met every target only under the earlier output minimum of 0 ps
+(``lgs_deparse_cfg``, ``_emit``, ``_pack_high`` and ``_beat``), so their hold at the outputs is not checked
 against the current constraint. ``lgs_parse_key`` and ``_hit`` (about 18,000
 to 28,000 port bits each) and ``lgs_parse_window`` (18,438 port bits, about
 1,020 um of perimeter with pins on M4 to M7) are set by their pins and need a
@@ -954,6 +954,16 @@ time counts from there, as does the stage output slice's.
      - DRC
      - Routed
      - Reached
+   * - ``lgs_deparse_csum``
+     - full size, pins on M4 to M7, d4038a4, minimum delays +50 / -50 ps
+     - 20,087
+     - 3,707
+     - 0.46
+     - +243.1 / 0
+     - +1.4
+     - 0
+     - 20,826 of 20,826
+     - met, 3,953 s and 7.95 GB; reset check passed
    * - ``lgs_ctrl_host``
      - full size, d4038a4, minimum delays +50 / -50 ps
      - 29,504
@@ -1340,16 +1350,6 @@ time counts from there, as does the stage output slice's.
      - 0
      - 22,872 of 22,872
      - met, 6,577 s and 6.7 GB
-   * - ``lgs_deparse_csum``
-     - full size, pins on M4 to M7
-     - 20,070
-     - 3,706
-     - 0.46
-     - +249.6 / 0
-     - +19.2
-     - 0
-     - 20,809 of 20,809
-     - met, 2,669 s and 8.05 GB
    * - ``lgs_deparse_cfg``
      - full size
      - 30,256
@@ -1806,6 +1806,8 @@ each storage leaf with no sample differing from its RTL in 1,100 cycles:
      - 1 control output, 1 output set by reset alone
    * - ``lgs_ctrl_host``
      - 6 control outputs, 8 outputs set by reset alone
+   * - ``lgs_deparse_csum``
+     - 1 control output
 
 On the synthesized netlist of ``lgs_deparse_beat`` (d4038a4),
 ``tx_tvalid_o`` was high in 1,080 of 1,100 cycles, and all 256 bits of
@@ -1825,9 +1827,10 @@ The check also passed on the laid-out netlists of ``lgs_deparse_emit``,
 ``lgs_parse_order``,
 ``lgs_deparse_pack_high``, ``lgs_parse_dispatch``, ``lgs_parse_step`` and
 ``lgs_parse_region`` with the rules before the storage and parent runs, which
-do not concern those leaves. An earlier version passed on ten other
-leaves, laid out on other machines and not kept (``lgs_deparse_cfg``, ``_build``, ``_csum``, ``_gap``, ``_l4``, ``_region``, ``_ipv4``,
-``lgs_parse_run``, ``lgs_tcam`` and ``lgs_xbar_crc``). Two weaknesses of the leaf-alone rules remain. A removed
+do not concern those leaves. An earlier version passed on seven other
+leaves, laid out on other machines and not kept (``lgs_deparse_cfg``,
+``_l4``, ``_region``, ``_ipv4``, ``lgs_parse_run``, ``lgs_tcam`` and
+``lgs_xbar_crc``). Two weaknesses of the leaf-alone rules remain. A removed
 reset of a pipeline flop that is known again by the first sample passes (the
 valids of ``lgs_parse_order``), and ``fetch_req_o`` of the fetch leaf is not
 taken as a control output by name.

@@ -185,11 +185,11 @@ lack, is in the implementation manual, Measurements, Synthesis and Layout.
 ## Known issues
 
 - Release 1.0 is not declared, because `make pnr` has not passed.
-  Thirty leaves met every target with the current minimum port delays
+  Thirty-one leaves met every target with the current minimum port delays
   (+50 ps on inputs, -50 ps on outputs), among them every leaf whose RTL
   changed since its earlier layout except `lgs_parse_key`, `_hit` and
   `_store`, which have not been laid out (the key and hit leaves are set by
-  their pins and need a cut into slices). Five more met only under the
+  their pins and need a cut into slices). Four more met only under the
   earlier output minimum of 0 ps, so their hold at the outputs is unchecked.
   See the implementation manual, Layout.
 - `lgs_xbar_slice`, the action unit's leaf and `lgs_cntmtr` missed layout
