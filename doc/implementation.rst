@@ -39,7 +39,7 @@ the current one. The hit leaf with both banks of the parse configuration
 (55,237 buffers from the repair) took 16,063 s, nearly all of it in its
 repair, and the key leaf 18,283 s, about 8,400 s of it in its repair and the
 rest in its two model sessions. The parse engine, which waits for both, was
-still in its repair (74,974 input buffers) after 2 hours 20 minutes, so
+still in its repair (74,974 input buffers) after 2 hours 10 minutes, so
 ``lgs_parse`` and ``lgs_top`` could not follow. The rows of the engine,
 ``lgs_parse`` and ``lgs_top`` are of 2e85880, and the release from the stage
 flops of ``lgs_top`` to the units is therefore not timed.
